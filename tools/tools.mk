@@ -1,0 +1,12 @@
+# Team tool commands, included by the top Makefile
+
+# Simulator
+SIM_CMD       := poppy sim
+SIM_SEED_OPT  := --seed
+SIM_TOP_OPT   := --top
+SIM_CACHE_OPT := --cache
+
+# Synthesis front end as the elaboration check: hand-written rules, no latches
+ELAB_CMD      := gatesyn lint --rules chip --no-latches
+ELAB_TOP_OPT  := --top
+ELAB_TRUST    := --ours
