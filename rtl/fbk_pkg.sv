@@ -1,4 +1,6 @@
 // Shared types, number formats and register map of the pulse-compression engine
+// Constants shared by every unit; a build need not use each of them
+/* verilator lint_off UNUSEDPARAM */
 package fbk_pkg;
 
   // Channels and sizes
@@ -244,11 +246,14 @@ package fbk_pkg;
   // Bit reversal of the low n bits
   function automatic logic [IDX_W-1:0] bitrev(input logic [IDX_W-1:0] x, input logic [LOG2_W-1:0] n);
     logic [IDX_W-1:0] r;
+    int unsigned width;
+    width = int'(n);
     r = '0;
-    for (int b = 0; b < INV_MAX_LOG2; b++) begin
-      if (b < n) r[n-1-b] = x[b];
+    for (int unsigned b = 0; b < INV_MAX_LOG2; b++) begin
+      if (b < width) r[width-1-b] = x[b];
     end
     return r;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
