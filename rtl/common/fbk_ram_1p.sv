@@ -1,0 +1,356 @@
+// Single-port RAM. Arrays up to FLOP_MAX_BITS stay in flops, larger ones are
+// tiled in depth and width onto the macro shape whose tiles, with their
+// placement halos, take the least area. Read data appears one cycle after a
+// read and holds until the next read, also across writes. The macros do not
+// hold their output across a write, so a hold register sits behind the tiles.
+module fbk_ram_1p #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk_i,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
+);
+
+  `include "fbk_assert.svh"
+
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned NUM_KINDS = 15;
+  // Placement halo around every macro, in units of 10 nm
+  localparam longint unsigned HALO = 200;
+
+  // Macro shapes
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      0: return 2048;
+      1: return 256;
+      2: return 256;
+      3: return 256;
+      4: return 128;
+      5: return 64;
+      6: return 64;
+      7: return 64;
+      8: return 64;
+      9: return 256;
+      10: return 256;
+      11: return 512;
+      12: return 64;
+      13: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      0: return 39;
+      1: return 256;
+      2: return 32;
+      3: return 34;
+      4: return 64;
+      5: return 256;
+      6: return 28;
+      7: return 25;
+      8: return 21;
+      9: return 128;
+      10: return 64;
+      11: return 8;
+      12: return 22;
+      13: return 20;
+      default: return 46;
+    endcase
+  endfunction
+
+  // Footprints from the platform LEF, in units of 10 nm
+  function automatic longint unsigned kind_size_x(input int unsigned kind);
+    case (kind)
+      0: return 2033;
+      1: return 3325;
+      2: return 836;
+      3: return 893;
+      4: return 1672;
+      5: return 3325;
+      6: return 1463;
+      7: return 1311;
+      8: return 551;
+      9: return 1672;
+      10: return 1672;
+      11: return 418;
+      12: return 589;
+      13: return 532;
+      default: return 608;
+    endcase
+  endfunction
+
+  function automatic longint unsigned kind_size_y(input int unsigned kind);
+    case (kind)
+      0: return 16660;
+      1: return 8400;
+      2: return 4200;
+      3: return 4200;
+      4: return 2160;
+      5: return 4680;
+      6: return 600;
+      7: return 600;
+      8: return 1120;
+      9: return 8400;
+      10: return 4200;
+      11: return 4200;
+      12: return 1120;
+      13: return 1120;
+      default: return 1120;
+    endcase
+  endfunction
+
+  // Footprint of the tiles with their halos
+  function automatic longint unsigned kind_cost(input int unsigned kind);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+    cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+    return 64'(rows * cols) * (kind_size_x(kind) + 2 * HALO) * (kind_size_y(kind) + 2 * HALO);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
+      if (kind_cost(kind) < kind_cost(best)) best = kind;
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && we_i) mem_q[addr_i] <= wdata_i;
+      if (en_i && !we_i) rdata_q <= mem_q[addr_i];
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
+    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [ROW_W-1:0] row;
+    logic [PAD_W-1:0] wdata_pad;
+    logic [PAD_W-1:0] tile_rdata[2**ROW_W];
+    logic [ROW_W-1:0] row_q;
+    logic fresh_q;
+    logic [WIDTH-1:0] hold_q;
+    logic [WIDTH-1:0] read_word;
+
+    assign wdata_pad = PAD_W'(wdata_i);
+
+    if (ROWS > 1) begin : g_row
+      assign tile_addr = addr_i[TILE_ADDR_W-1:0];
+      assign row = addr_i[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign tile_addr = TILE_ADDR_W'(addr_i);
+      assign row = '0;
+    end
+
+    // Unused rows read as zero to keep the row mux a power of two
+    for (genvar r = ROWS; r < 2 ** ROW_W; r++) begin : g_spare_rows
+      assign tile_rdata[r] = '0;
+    end
+
+    // Tile array
+    for (genvar r = 0; r < ROWS; r++) begin : g_rows
+      logic ce;
+
+      assign ce = en_i && (row == ROW_W'($unsigned(r)));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_cols
+        logic [TILE_WIDTH-1:0] wd;
+        logic [TILE_WIDTH-1:0] rd;
+
+        assign wd = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] = rd;
+
+        case (KIND)
+          0: begin : g_m
+            fakeram7_2048x39 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          1: begin : g_m
+            fakeram7_256x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          2: begin : g_m
+            fakeram7_256x32 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          3: begin : g_m
+            fakeram7_256x34 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          4: begin : g_m
+            fakeram7_128x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          5: begin : g_m
+            fakeram7_64x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          6: begin : g_m
+            fakeram7_64x28 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          7: begin : g_m
+            fakeram7_64x25 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          8: begin : g_m
+            fakeram7_64x21 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          9: begin : g_m
+            fakeram_256x128 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          10: begin : g_m
+            fakeram_256x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          11: begin : g_m
+            fakeram_512x8 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          12: begin : g_m
+            fakeram_64x22 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          13: begin : g_m
+            fakeram_64x20 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          default:
+          begin : g_m
+            fakeram_32x46 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read row and hold
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) row_q <= row;
+      fresh_q <= en_i && !we_i;
+      hold_q  <= rdata_o;
+    end
+
+    assign read_word = tile_rdata[row_q][WIDTH-1:0];
+    assign rdata_o   = fresh_q ? read_word : hold_q;
+
+  end
+
+  `FBK_ASSERT(a_addr_in_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,83 @@
+// Twiddle ROM: W16(idx_i) from the quarter-wave cosine table, two enabled
+// cycles after the index. The first stage looks up C[r] and C[Q - r], the
+// second places them and sets their signs by quadrant.
+module fbk_twiddle_rom
+  import fbk_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       en_i,
+    input  logic    [INV_MAX_LOG2-1:0] idx_i,
+    output cpx_tw_t                    tw_o
+);
+
+  `include "fbk_assert.svh"
+
+  localparam int unsigned TABLE_IDX_W = $clog2(TW_QUARTER + 1);
+  localparam int unsigned COS_W = TW_FRAC + 1;
+
+  logic [TABLE_IDX_W-1:0] offset;
+  logic [TABLE_IDX_W-1:0] mirror;
+  logic [COS_W-1:0] cos_near;
+  logic [COS_W-1:0] cos_far;
+  logic [COS_W-1:0] cos_near_q;
+  logic [COS_W-1:0] cos_far_q;
+  logic [1:0] quadrant_q;
+  tw_word_t near;
+  tw_word_t far;
+  cpx_tw_t tw_q;
+
+  assign offset = TABLE_IDX_W'(idx_i[INV_MAX_LOG2-3:0]);
+  assign mirror = TABLE_IDX_W'(TW_QUARTER) - offset;
+
+  // Table lookup
+  fbk_twiddle_table u_near_table (
+      .idx_i(offset),
+      .cos_o(cos_near)
+  );
+
+  fbk_twiddle_table u_far_table (
+      .idx_i(mirror),
+      .cos_o(cos_far)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      cos_near_q <= cos_near;
+      cos_far_q  <= cos_far;
+      quadrant_q <= idx_i[INV_MAX_LOG2-1-:2];
+    end
+  end
+
+  // Quadrant placement and signs
+  assign near = $signed(TW_W'(cos_near_q));
+  assign far  = $signed(TW_W'(cos_far_q));
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      case (quadrant_q)
+        2'd0: begin
+          tw_q.re <= near;
+          tw_q.im <= -far;
+        end
+        2'd1: begin
+          tw_q.re <= -far;
+          tw_q.im <= -near;
+        end
+        2'd2: begin
+          tw_q.re <= -near;
+          tw_q.im <= far;
+        end
+        default: begin
+          tw_q.re <= far;
+          tw_q.im <= near;
+        end
+      endcase
+    end
+  end
+
+  assign tw_o = tw_q;
+
+  `FBK_ASSERT_KNOWN(a_en_known, en_i, clk_i, 1'b1)
+  `FBK_ASSERT(a_index_known, en_i |-> !$isunknown(idx_i), clk_i, 1'b1)
+
+endmodule

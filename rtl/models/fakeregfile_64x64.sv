@@ -1,0 +1,29 @@
+// Simulation model of the platform macro fakeregfile_64x64, never synthesized.
+// Read data holds while ren_in is low. A read of the address being written
+// in the same cycle returns unknown data.
+module fakeregfile_64x64 (
+    input  logic        wclk,
+    input  logic        rclk,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      if (wen_in && waddr_in == raddr_in) rdata_out <= 'x;
+      else rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
