@@ -1,0 +1,1 @@
+rtl/units/fbk_egress.sv
