@@ -1,0 +1,288 @@
+// Input framer with two record banks. Every AXIS beat is registered, framed
+// into PRIs and, for an accepted PRI, written at its beat index into the bank
+// taken at the PRI start. Banks are taken and freed in turn, so the reader
+// follows the same alternation and always finds the oldest closed PRI next.
+`include "fbk_assert.svh"
+
+// The assertions sample rst_ni in their disable condition and TREADY follows
+// it, which lint takes for synchronous use of an asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+module fbk_ingress
+  import fbk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Input stream
+    input  logic [255:0] s_axis_tdata_i,
+    input  logic         s_axis_tuser_i,
+    input  logic         s_axis_tlast_i,
+    input  logic         s_axis_tvalid_i,
+    output logic         s_axis_tready_o,
+
+    // Configuration a PRI start would take
+    input logic     nxt_valid_i,
+    input regset_t  nxt_rs_i,
+    input wavecfg_t nxt_wc_i,
+    input logic     nxt_slot_i,
+
+    // PRI acceptance and events
+    output logic       pri_start_o,
+    output logic       pri_accept_o,
+    output ing_event_t evt_o,
+
+    // Record stream
+    input  logic   fwd_ready_i,
+    output logic   rd_valid_o,
+    output logic   rd_sof_o,
+    output logic   rd_eof_o,
+    output cpx16_t rd_data_o,
+    output desc_t  rd_desc_o,
+    output logic   idle_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned BANK_DEPTH = FWD_MAX_N;
+  localparam int unsigned BANK_W = NUM_CH * $bits(cpx16_t);
+  localparam int unsigned ADDR_W = FWD_MAX_LOG2;
+
+  // Input register
+  logic                  beat_valid_q;
+  logic                  beat_user_q;
+  logic                  beat_last_q;
+  logic  [   BANK_W-1:0] beat_data_q;
+
+  // Open PRI
+  logic                  open_q;
+  logic                  open_d;
+  logic                  keep_q;
+  logic                  keep_d;
+  logic                  open_bank_q;
+  logic                  open_bank_d;
+  logic  [    REC_W-1:0] open_nrec_q;
+  logic  [    REC_W-1:0] open_nrec_d;
+  logic  [    REC_W-1:0] count_q;
+  logic  [    REC_W-1:0] count_d;
+  logic  [    SEQ_W-1:0] seq_q;
+  logic                  wr_ptr_q;
+  logic                  short_pend_q;
+  logic                  short_pend_d;
+
+  // Bank state
+  logic  [NUM_BANKS-1:0] busy_q;
+  logic  [NUM_BANKS-1:0] closed_q;
+  logic  [NUM_BANKS-1:0] release_bank;
+  desc_t                 bank_desc_q  [NUM_BANKS];
+
+  // Beat decode
+  logic                  beat_start;
+  logic                  beat_cont;
+  logic                  beat_stray;
+  logic                  close_prev;
+  logic                  accept;
+  logic                  store;
+  logic  [   ADDR_W-1:0] store_addr;
+  logic                  store_bank;
+  logic                  close_open;
+  logic  [    REC_W-1:0] open_rx;
+  logic                  close_new;
+  logic                  short_open;
+  logic                  short_new;
+
+  // Bank ports
+  logic  [NUM_BANKS-1:0] ram_en;
+  logic  [NUM_BANKS-1:0] ram_we;
+  logic  [   ADDR_W-1:0] ram_addr     [NUM_BANKS];
+  logic  [   BANK_W-1:0] ram_rdata    [NUM_BANKS];
+  logic  [NUM_BANKS-1:0] rd_ram_en;
+  logic  [   ADDR_W-1:0] rd_ram_addr;
+  logic                  reader_busy;
+
+  // TREADY follows the synchronized reset so that the first cycle after its
+  // release already takes a beat.
+  assign s_axis_tready_o = rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_user_q  <= 1'b0;
+      beat_last_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= s_axis_tvalid_i;
+      beat_user_q  <= s_axis_tuser_i;
+      beat_last_q  <= s_axis_tlast_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_axis_tvalid_i) beat_data_q <= s_axis_tdata_i;
+  end
+
+  // Framing
+  assign beat_start = beat_valid_q && beat_user_q;
+  assign beat_cont = beat_valid_q && !beat_user_q && open_q;
+  assign beat_stray = beat_valid_q && !beat_user_q && !open_q;
+  assign close_prev = beat_start && open_q;
+  assign accept = beat_start && nxt_valid_i && !busy_q[wr_ptr_q];
+
+  always_comb begin
+    open_d      = open_q;
+    keep_d      = keep_q;
+    open_bank_d = open_bank_q;
+    open_nrec_d = open_nrec_q;
+    count_d     = count_q;
+    store       = 1'b0;
+    store_addr  = count_q[ADDR_W-1:0];
+    store_bank  = open_bank_q;
+    close_open  = 1'b0;
+    open_rx     = count_q;
+    close_new   = 1'b0;
+
+    if (beat_start) begin
+      // The TUSER beat closes whatever is open, then opens the new PRI
+      close_open  = open_q && keep_q;
+      open_d      = !beat_last_q;
+      keep_d      = accept;
+      open_bank_d = wr_ptr_q;
+      open_nrec_d = nxt_rs_i.n_rec;
+      count_d     = REC_W'(accept);
+      store       = accept;
+      store_addr  = '0;
+      store_bank  = wr_ptr_q;
+      close_new   = accept && beat_last_q;
+    end else if (beat_cont) begin
+      store = keep_q && (count_q < open_nrec_q);
+      if (store) count_d = count_q + 1'b1;
+      open_rx = count_d;
+      if (beat_last_q) begin
+        open_d     = 1'b0;
+        close_open = keep_q;
+      end
+    end
+  end
+
+  assign short_open = close_open && (open_rx < open_nrec_q);
+  assign short_new  = close_new && (nxt_rs_i.n_rec > REC_W'(1));
+
+  // Two short PRIs can close on one beat (an open PRI cut by a one-beat PRI),
+  // so the second event is sent a cycle later. The beat after that cannot
+  // close two PRIs, so one pending flag is enough.
+  always_comb begin
+    evt_o.drop_overrun  = beat_start && nxt_valid_i && busy_q[wr_ptr_q];
+    evt_o.drop_inactive = beat_start && !nxt_valid_i;
+    evt_o.framing       = close_prev || beat_stray;
+    evt_o.short_pri     = short_open || short_new || short_pend_q;
+    short_pend_d        = (32'(short_open) + 32'(short_new) + 32'(short_pend_q)) > 1;
+  end
+
+  assign pri_start_o  = beat_start;
+  assign pri_accept_o = accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      keep_q       <= 1'b0;
+      open_bank_q  <= 1'b0;
+      open_nrec_q  <= '0;
+      count_q      <= '0;
+      seq_q        <= '0;
+      wr_ptr_q     <= 1'b0;
+      short_pend_q <= 1'b0;
+    end else begin
+      open_q       <= open_d;
+      keep_q       <= keep_d;
+      open_bank_q  <= open_bank_d;
+      open_nrec_q  <= open_nrec_d;
+      count_q      <= count_d;
+      short_pend_q <= short_pend_d;
+      if (beat_start) seq_q <= seq_q + 1'b1;
+      if (accept) wr_ptr_q <= !wr_ptr_q;
+    end
+  end
+
+  // Bank state and descriptors
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[b]      <= 1'b0;
+        closed_q[b]    <= 1'b0;
+        bank_desc_q[b] <= '0;
+      end else begin
+        if (accept && wr_ptr_q == 1'(b)) begin
+          busy_q[b]                  <= 1'b1;
+          bank_desc_q[b].seq         <= seq_q;
+          bank_desc_q[b].slot        <= nxt_slot_i;
+          bank_desc_q[b].bank        <= 1'(b);
+          bank_desc_q[b].rs          <= nxt_rs_i;
+          bank_desc_q[b].wc          <= nxt_wc_i;
+          bank_desc_q[b].n_rx        <= REC_W'(1);
+          bank_desc_q[b].chan        <= '0;
+          bank_desc_q[b].last_in_pri <= 1'b0;
+          closed_q[b]                <= close_new;
+        end else if (close_open && open_bank_q == 1'(b)) begin
+          bank_desc_q[b].n_rx <= open_rx;
+          closed_q[b]         <= 1'b1;
+        end
+        if (release_bank[b]) begin
+          busy_q[b]   <= 1'b0;
+          closed_q[b] <= 1'b0;
+        end
+      end
+    end
+
+    assign ram_we[b]   = store && (store_bank == 1'(b));
+    assign ram_en[b]   = ram_we[b] || rd_ram_en[b];
+    assign ram_addr[b] = ram_we[b] ? store_addr : rd_ram_addr;
+
+    fbk_ram_1p #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(BANK_W)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .en_i   (ram_en[b]),
+        .we_i   (ram_we[b]),
+        .addr_i (ram_addr[b]),
+        .wdata_i(beat_data_q),
+        .rdata_o(ram_rdata[b])
+    );
+
+    `FBK_ASSERT(a_no_write_while_read, !(ram_we[b] && rd_ram_en[b]))
+    `FBK_ASSERT(a_write_only_open, ram_we[b] |-> busy_q[b] && !closed_q[b] || accept)
+    `FBK_ASSERT(a_read_only_closed, rd_ram_en[b] |-> closed_q[b])
+    `FBK_ASSERT(a_release_only_closed, release_bank[b] |-> closed_q[b])
+    `FBK_ASSERT(a_closed_is_busy, closed_q[b] |-> busy_q[b])
+  end
+
+  fbk_rec_reader u_reader (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .bank_ready_i  (closed_q),
+      .bank_desc_i   (bank_desc_q),
+      .bank_release_o(release_bank),
+      .ram_en_o      (rd_ram_en),
+      .ram_addr_o    (rd_ram_addr),
+      .ram_rdata_i   (ram_rdata),
+      .fwd_ready_i   (fwd_ready_i),
+      .rd_valid_o    (rd_valid_o),
+      .rd_sof_o      (rd_sof_o),
+      .rd_eof_o      (rd_eof_o),
+      .rd_data_o     (rd_data_o),
+      .rd_desc_o     (rd_desc_o),
+      .busy_o        (reader_busy)
+  );
+
+  assign idle_o = !(|busy_q) && !reader_busy;
+
+  // Assertions
+  `FBK_ASSERT(a_tready_high, $past(rst_ni) |-> s_axis_tready_o)
+  `FBK_ASSERT(a_accept_on_start, pri_accept_o |-> pri_start_o)
+  `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0)
+  `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q)
+  `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q])
+  `FBK_ASSERT(a_one_drop_cause, !(evt_o.drop_overrun && evt_o.drop_inactive))
+  `FBK_ASSERT(a_short_backlog, !(short_open && short_new && short_pend_q))
+  `FBK_ASSERT_KNOWN(a_known_start, pri_start_o)
+  `FBK_ASSERT_KNOWN(a_known_evt, evt_o)
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/units/fbk_rec_reader.sv
+rtl/units/fbk_ingress.sv
