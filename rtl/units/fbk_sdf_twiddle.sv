@@ -1,0 +1,206 @@
+// Twiddle multiply in front of SDF stage STAGE (odd, 3 or more). The index
+// comes from the word's position in its frame: W(m·k) of the radix-2² pair
+// when the frame has a stage beyond STAGE, W(k) in front of a lone last stage,
+// and W(0) otherwise, which passes the word unchanged. The inverse uses the
+// conjugate by swapping the signs of the cross products.
+module fbk_sdf_twiddle
+  import fbk_pkg::*;
+#(
+    parameter int unsigned STAGE      = 3,
+    parameter int unsigned NUM_STAGES = FWD_MAX_LOG2,
+    parameter int unsigned WIDTH      = FWD_W,
+    parameter bit          INVERSE    = 1'b0,
+    parameter int unsigned MUL_STAGES = 3
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  en_i,
+    input  logic                  in_valid_i,
+    input  logic                  in_sof_i,
+    input  logic [    LOG2_W-1:0] in_n_log2_i,
+    input  logic [NUM_STAGES-1:0] in_shift_i,
+    input  logic [   2*WIDTH-1:0] in_data_i,
+    output logic                  out_valid_o,
+    output logic                  out_sof_o,
+    output logic [    LOG2_W-1:0] out_n_log2_o,
+    output logic [NUM_STAGES-1:0] out_shift_o,
+    output logic [   2*WIDTH-1:0] out_data_o
+);
+
+  `include "fbk_assert.svh"
+
+  localparam int unsigned ROM_LATENCY = 2;
+  // Index register and ROM ahead of the multipliers
+  localparam int unsigned LEAD = 1 + ROM_LATENCY;
+  localparam int unsigned LATENCY = LEAD + MUL_STAGES + 1;
+  localparam int unsigned POS_W = STAGE + 1;
+  localparam int unsigned PROD_W = WIDTH + TW_W;
+  localparam int unsigned ACC_W = PROD_W + 1;
+  localparam int unsigned KEPT_W = ACC_W - TW_FRAC;
+  localparam int unsigned TAG_W = 2 + LOG2_W + NUM_STAGES;
+
+  typedef logic signed [WIDTH-1:0] word_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  logic [POS_W-1:0] count_q;
+  logic [POS_W-1:0] pos;
+  logic [INV_MAX_LOG2-1:0] idx_d;
+  logic [INV_MAX_LOG2-1:0] idx_q;
+  cpx_tw_t tw;
+  logic [2*WIDTH-1:0] lead_q[LEAD];
+  logic [TAG_W-1:0] tag_q[LATENCY];
+  prod_t prod_rr;
+  prod_t prod_ii;
+  prod_t prod_ri;
+  prod_t prod_ir;
+  // The fraction bits below TW_FRAC are rounded away
+  /* verilator lint_off UNUSEDSIGNAL */
+  acc_t acc_re;
+  acc_t acc_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [KEPT_W-1:0] kept_re_q;
+  logic signed [KEPT_W-1:0] kept_im_q;
+
+  // Position in the frame
+  assign pos = in_sof_i ? '0 : count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (en_i && in_valid_i) begin
+      count_q <= pos + 1'b1;
+    end
+  end
+
+  // Twiddle index
+  always_comb begin
+    logic [1:0] c;
+    logic [1:0] m;
+    logic [STAGE-2:0] k;
+    logic [POS_W-1:0] mk;
+
+    c = pos[STAGE-:2];
+    m = {c[0], c[1]};
+    k = pos[STAGE-2:0];
+    mk = (m[1] ? {1'b0, k, 1'b0} : '0) + (m[0] ? POS_W'(k) : '0);
+
+    // W(e, L) is entry e·2^14/L of the table
+    idx_d = '0;
+    if (in_valid_i && 32'(in_n_log2_i) > STAGE) begin
+      idx_d = INV_MAX_LOG2'(mk) << (INV_MAX_LOG2 - 1 - STAGE);
+    end else if (in_valid_i && 32'(in_n_log2_i) == STAGE && pos[STAGE-1]) begin
+      idx_d = INV_MAX_LOG2'(k) << (INV_MAX_LOG2 - STAGE);
+    end
+  end
+
+  // Reset because the ROM checks its index even during reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_q <= '0;
+    end else if (en_i) begin
+      idx_q <= idx_d;
+    end
+  end
+
+  fbk_twiddle_rom u_rom (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .idx_i(idx_q),
+      .tw_o (tw)
+  );
+
+  // Data waits for the twiddle
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      lead_q[0] <= in_data_i;
+      for (int unsigned i = 1; i < LEAD; i++) lead_q[i] <= lead_q[i-1];
+    end
+  end
+
+  // Four real products
+  fbk_mul #(
+      .A_W   (WIDTH),
+      .B_W   (TW_W),
+      .STAGES(MUL_STAGES)
+  ) u_mul_rr (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .a_i  (word_t'(lead_q[LEAD-1][WIDTH-1:0])),
+      .b_i  (tw.re),
+      .p_o  (prod_rr)
+  );
+
+  fbk_mul #(
+      .A_W   (WIDTH),
+      .B_W   (TW_W),
+      .STAGES(MUL_STAGES)
+  ) u_mul_ii (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .a_i  (word_t'(lead_q[LEAD-1][2*WIDTH-1:WIDTH])),
+      .b_i  (tw.im),
+      .p_o  (prod_ii)
+  );
+
+  fbk_mul #(
+      .A_W   (WIDTH),
+      .B_W   (TW_W),
+      .STAGES(MUL_STAGES)
+  ) u_mul_ri (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .a_i  (word_t'(lead_q[LEAD-1][WIDTH-1:0])),
+      .b_i  (tw.im),
+      .p_o  (prod_ri)
+  );
+
+  fbk_mul #(
+      .A_W   (WIDTH),
+      .B_W   (TW_W),
+      .STAGES(MUL_STAGES)
+  ) u_mul_ir (
+      .clk_i(clk_i),
+      .en_i (en_i),
+      .a_i  (word_t'(lead_q[LEAD-1][2*WIDTH-1:WIDTH])),
+      .b_i  (tw.re),
+      .p_o  (prod_ir)
+  );
+
+  // Sums with the rounding constant
+  if (INVERSE) begin : g_conj
+    assign acc_re = ACC_W'(prod_rr) + ACC_W'(prod_ii) + ACC_W'(1 << (TW_FRAC - 1));
+    assign acc_im = ACC_W'(prod_ir) - ACC_W'(prod_ri) + ACC_W'(1 << (TW_FRAC - 1));
+  end else begin : g_plain
+    assign acc_re = ACC_W'(prod_rr) - ACC_W'(prod_ii) + ACC_W'(1 << (TW_FRAC - 1));
+    assign acc_im = ACC_W'(prod_ri) + ACC_W'(prod_ir) + ACC_W'(1 << (TW_FRAC - 1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      kept_re_q <= acc_re[ACC_W-1:TW_FRAC];
+      kept_im_q <= acc_im[ACC_W-1:TW_FRAC];
+    end
+  end
+
+  assign out_data_o = {kept_im_q[WIDTH-1:0], kept_re_q[WIDTH-1:0]};
+
+  // Tag delay
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '{default: '0};
+    end else if (en_i) begin
+      tag_q[0] <= {in_shift_i, in_n_log2_i, in_sof_i, in_valid_i};
+      for (int unsigned i = 1; i < LATENCY; i++) tag_q[i] <= tag_q[i-1];
+    end
+  end
+
+  assign {out_shift_o, out_n_log2_o, out_sof_o, out_valid_o} = tag_q[LATENCY-1];
+
+  // The product must fit the word again after rounding
+  `FBK_ASSERT(a_re_fits, out_valid_o |-> kept_re_q == KEPT_W'(word_t'(kept_re_q[WIDTH-1:0])))
+  `FBK_ASSERT(a_im_fits, out_valid_o |-> kept_im_q == KEPT_W'(word_t'(kept_im_q[WIDTH-1:0])))
+  `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
+  `FBK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+
+endmodule
