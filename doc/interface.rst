@@ -83,10 +83,14 @@ Registers
 ---------
 
 All registers are 32 bits at the byte offsets below. Unlisted bits read as
-zero. Writes need PSTRB = 4'b1111. An access to an unmapped offset, a write to
-a read-only register, a write with partial strobes and a refused command all
-complete with PSLVERR, change nothing and count in REFUSED. Counters are
-16 bits and stop at 65,535. Reads have no side effects.
+zero. Writes need PSTRB = 4'b1111. An access to an unmapped offset (read or
+write), a write to a read-only register, a write with partial strobes, a CMD
+value other than 1, 2 or 4, and a slot field write while the shadow slot is
+not FREE all complete with PSLVERR, change nothing, count in CNT_REFUSED and
+raise REFUSED_WRITE. A refused commit also completes with PSLVERR but is
+reported through CAUSE and COMMIT_REFUSED only. Counters are 16 bits and stop
+at 65,535. Reads have no side effects. A normal access completes without wait
+states, and a write takes effect at the end of its access cycle.
 
 ======  ===========  ====  =====================================================
 Offset  Name         Acc.  Fields
@@ -167,8 +171,13 @@ A write to CMD is an access that can take several cycles. For a commit,
 PREADY stays low until every table burst already accepted has had its B
 response, and AWREADY stays low meanwhile so that no new burst starts. The
 checks of *Flameback-DPC specification*, section Configuration, then run on
-the shadow registers. A refused commit completes with PSLVERR and latches its
-cause. ABORT with nothing pending completes without error and does nothing.
+the shadow set, with N_fft, U and L_u taken from the shadow slot fields for a
+waveform commit and from the active slot for a register commit. A refused
+commit completes with PSLVERR and latches its cause. When several checks fail,
+CAUSE reports the first in this order: PENDING, then NO_ACTIVE (register
+commit) or SLOT_BUSY (waveform commit), RANGE, FILL, MASK, BUDGET, NOT_LOADED,
+GAIN_LEN. ABORT with nothing pending completes without error and does
+nothing.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -195,6 +204,9 @@ ABORT during a waveform frame         Slot stays COMPUTING until the frame has
                                       then FREE
 Record of a RETIRED slot in flight    Finishes with its own configuration. The
                                       slot is FREE after the last such record
+ABORT in the cycle of a PRI start     The swap happens, the ABORT does nothing
+that swaps
+ABORT as a computation ends           The slot returns to FREE
 ====================================  ==========================================
 
 Table port
@@ -222,8 +234,12 @@ WLAST, and ends with SLVERR. W beats are taken only after their AW, and bursts
 complete in order with one B response each, BID equal to AWID.
 
 A beat with partial strobes is not written and the burst ends with SLVERR.
-A WLAST early or late against AWLEN ends the burst with SLVERR, discards the
-remaining beats through the next WLAST, and clears the slot's loaded length.
+A WLAST early against AWLEN ends the burst at that beat. A missing WLAST on
+beat AWLEN discards that beat and every beat through the next WLAST. Either
+way the beat that shows the error is not written, the burst ends with SLVERR,
+and when the burst had been accepted both loaded lengths of the slot are
+cleared. The table port takes one burst at a time, and a replica beat
+occupies it for two cycles and a gain beat for four.
 
 The loaded length of each table counts the entries written contiguously from
 entry 0. It is cleared when the slot becomes FREE, and a burst that ends with

@@ -310,9 +310,9 @@ Only one commit is pending at a time. A COMMIT while one is pending, or one
 that fails a check, is refused with PSLVERR, its cause is latched in CAUSE and
 the commit-refused interrupt is raised. ABORT cancels a pending commit. A
 READY slot returns to FREE at once. A COMPUTING slot stops its computation,
-and when its waveform frame is already inside the inverse transform it stays
-COMPUTING until that frame has left, with the write-back suppressed, and then
-returns to FREE. A waveform commit during that time is refused with
+and when its waveform frame has already been scheduled into the inverse
+transform it stays COMPUTING until that frame has left, with the write-back
+suppressed from the ABORT on, and then returns to FREE. A waveform commit during that time is refused with
 SLOT_BUSY, so an aborted result never reaches a later computation.
 
 The waveform frame starts at a frame boundary of the inverse when no channel

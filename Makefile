@@ -1,0 +1,41 @@
+# Flameback-DPC build: lint, test, elab
+
+include tools/tools.mk
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+PYTHON  ?= python3
+TOP     := fbk_top
+RTL_F   := rtl/fbk.f
+MODELS  := rtl/models/models.f
+REGRESS := dv/tests/regress.txt
+KNOWN   := dv/tests/known_failures.txt
+
+.PHONY: all lint test test-sim test-py elab clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on the shipped build. SYNCASYNCNET is waived because
+# every assertion's disable iff reads the asynchronous reset net, which Verilator
+# counts as a synchronous use although no logic is built from it.
+lint:
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) -f $(RTL_F) -f $(MODELS)
+	slang --top $(TOP) -f $(RTL_F) -f $(MODELS) --error-limit 50
+
+# Unit and top-level tests under the simulator, then the float-model self-tests
+test: test-py test-sim
+
+test-sim:
+	$(PYTHON) dv/run_tests.py --list $(REGRESS) --known $(KNOWN) \
+	  --sim "$(SIM_CMD)" --seed-opt $(SIM_SEED_OPT) --top-opt $(SIM_TOP_OPT) \
+	  --cache-opt $(SIM_CACHE_OPT) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+test-py:
+	$(PYTHON) -m pytest -q dv/pymodel
+
+# Synthesis front end: no latch, loop, undriven or multiply driven net
+elab:
+	$(ELAB_CMD) $(ELAB_TOP_OPT) $(TOP) $(foreach m,$(wildcard rtl/models/*.sv),$(ELAB_TRUST) $(m)) -f $(RTL_F)
+
+clean:
+	rm -rf $(BUILD)
