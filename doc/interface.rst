@@ -135,6 +135,12 @@ Offset  Name         Acc.  Fields
 0x0B8   CNT_WLAST    RO    Table bursts with WLAST out of step
 0x0BC   CNT_RECORDS  RO    Records completed at egress
 0x0C0   PRI_SEQ      RO    15..0 sequence number of the next PRI
+0x100   NOISE_LO     RO    Channel c at 0x100 + 16c: noise sum bits 31..0.
+                           Reading it captures the channel's other three
+                           words
+0x104   NOISE_MID    RO    Noise sum bits 63..32, as captured
+0x108   NOISE_HI     RO    13..0 noise sum bits 77..64, as captured
+0x10C   NOISE_CNT    RO    14..0 bins in the sum, as captured
 ======  ===========  ====  =====================================================
 
 Slot states in STATUS are 0 FREE, 1 COMPUTING, 2 READY, 3 ACTIVE and
@@ -158,7 +164,7 @@ Bit  Name            Set when
 7    COMMIT_REFUSED  A COMMIT is refused, or a computation ends with ZERO_ENERGY
 8    SWAP_DONE       A pending set (and slot) became active at a PRI start
 9    SHADOW_READY    A waveform computation finished and its slot is READY
-10   NOISE_READY     Reserved for the noise estimator
+10   NOISE_READY     A record published its noise estimate
 ===  ==============  ===========================================================
 
 A bit is set by its event, cleared by writing one, and an event in the same

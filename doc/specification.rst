@@ -95,13 +95,28 @@ Check                                   Cause when it fails
 8 <= n <= 12, u <= 3, n + u <= 14       RANGE
 1 <= N_rec <= N_fft, 0 <= M < N_rec     RANGE
 1 <= L_u <= U·N_fft, U·M <= 8,192       RANGE
-real mode not selected                  RANGE (real mode is not built yet)
 MF window, unless M = 0 and             FILL
 N_rec = N_fft: N_rec + F <= N_fft + M
 and F <= N_rec − M
 ZMF window: N_rec + F <= N_fft + M      FILL
 channel mask not zero                   MASK
+compute budget, below                   BUDGET
+ZMF window: U·M <= gain table length    GAIN_LEN
 ======================================  =========================================
+
+The compute budget compares what the configuration needs per PRI with
+PRI_CYCLES, the shortest PRI in clocks that the host will send. With C the
+number of enabled channels and r = 1 in real mode (0 in complex mode), the
+check passes when both hold:
+
+* inverse side, with a reserve of one waveform frame and 5% output
+  backpressure: ``20 · (C·U·N_fft + 16384) <= 19 · PRI_CYCLES``,
+* forward side, where a record holds one of the two spectrum buffers from its
+  read to the end of its inverse frame:
+  ``C · ((1 + r)·N_fft + 4160 + U·N_fft) <= 2 · PRI_CYCLES``.
+
+The mission's operating point (eight channels, N_fft = 2,048, U = 8, real
+mode, PRI_CYCLES = 159,900) passes both.
 
 The ZMF condition keeps the circular read of the last bins on the blanked
 zeros. Without it an echo just after M would wrap into the far bins of the
@@ -186,10 +201,31 @@ h      Re                   Im
 This is exp(−j·2π·e/16384) with 18 fractional bits. The inverse transform uses
 the conjugate, Im negated.
 
+Real-input split
+~~~~~~~~~~~~~~~~
+
+In real mode the two ADC samples of a beat, x[2p] in the low half and
+x[2p+1] in the high half, form the complex word x[2p] + j·x[2p+1], and the
+record of those words (blanked, padded and filled as in complex mode, with
+positions counted in beats) goes through the forward transform unchanged,
+giving Z. The split then forms the spectrum of the tutorial's Appendix B
+conversion, with h0 = 1 and hN = −1, in place over the spectrum buffer. For
+1 <= k < N_fft, with A = Z[k] and B = conj(Z[N_fft − k]):
+
+* ``S = A + B`` and ``D = A − B``, exact,
+* ``T`` is the twiddle multiply of D by ``W(k, 2·N_fft)``, rounded as above,
+* ``Re Y[k] = rnd(Re S + Im T, 1)`` and ``Im Y[k] = rnd(Im S − Re T, 1)``.
+
+For k = 0 the DC and Nyquist packing gives exactly ``Y[0] = Z[0]``. Bins k and
+N_fft − k are computed together, so the pass takes N_fft cycles. Y keeps the
+scale of Z, ``DFT(conversion)[k] ≈ Y[k] · 2^(n − 12)``, and its components stay
+below 1.28 · 2^27.
+
 Record statistics
 -----------------
 
-As a spectrum lands, the forward transform forms, for every bin, the short
+As a spectrum lands (complex mode) or during the split (real mode), the
+forward transform forms, for every bin, the short
 float ``f_k = F8(|Y[k]|₁)``. With the record slot's folded tables Â_k and Ā_k
 (below) it accumulates
 
@@ -283,7 +319,22 @@ where sat32 clamps to [−2^31, 2^31 − 1]. A bin whose I or Q was clamped
 carries the saturation flag and is counted.
 
 The MF window emits bins U·M <= i < U·N_rec. The ZMF window emits
-0 <= i < U·N_rec. Bins leave in increasing i, TLAST marks the last bin of a
+0 <= i < U·N_rec, and multiplies each of its first U·M bins by its entry
+G[i] of the slot's blind-range gain table, an unsigned 16-bit value with 12
+fractional bits, in the same rounding step:
+
+``out = sat32(rnd(O[i] · G[i], 12 − (E + 8)))`` for i < U·M in the ZMF window.
+
+Noise estimator
+~~~~~~~~~~~~~~~
+
+For every record, egress sums ``I² + Q²`` of the emitted output words (after
+saturation) whose bin index i lies in the record's noise gate,
+gate_start <= i < gate_start + gate_len, and counts them. The sum is exact in
+78 bits, enough for 16,384 bins at full scale. When the record's last bin
+leaves, the sum and count are published in the channel's noise registers and
+NOISE_READY is raised. A record whose gate holds no emitted bin publishes a
+sum and count of zero. Bins leave in increasing i, TLAST marks the last bin of a
 record, and records leave in acceptance order, by PRI and then by channel.
 
 Waveform slots and commits

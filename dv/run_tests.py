@@ -63,7 +63,8 @@ def passed_in(output, code):
 
 
 def run_one(args, filelist, top, test, seed, plusargs, check):
-    name = f"{top}.{test}.{seed}"
+    bench = os.path.splitext(os.path.basename(filelist))[0]
+    name = f"{bench}.{test}.{seed}"
     log = os.path.join(args.out, name + ".log")
     dump = os.path.join(args.out, name + ".dump")
     command = shlex.split(args.sim) + [
@@ -71,7 +72,7 @@ def run_one(args, filelist, top, test, seed, plusargs, check):
         f"+TEST={test}", f"+DUMP={dump}",
     ] + plusargs + args.extra
     if args.cache_opt:
-        command += [args.cache_opt, os.path.join(args.out, "cache", top)]
+        command += [args.cache_opt, os.path.join(args.out, "cache", bench)]
     output, code = run_command(command, args.timeout)
     passed = passed_in(output, code)
     text = " ".join(command) + "\n" + output

@@ -43,6 +43,10 @@ package fbk_pkg;
   localparam int unsigned PRI_CYC_W = 24;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned CNT_W = 16;
+  localparam int unsigned NOISE_W = 78;
+  localparam int unsigned GAIN_FRAC = 12;
+  localparam int unsigned GAIN_ADDR_W = 13;
+  localparam int unsigned FWD_HOLD = 4160;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [FWD_W-1:0] fwd_word_t;
