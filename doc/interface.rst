@@ -244,7 +244,11 @@ A WLAST early against AWLEN ends the burst at that beat. A missing WLAST on
 beat AWLEN discards that beat and every beat through the next WLAST. Either
 way the beat that shows the error is not written, the burst ends with SLVERR,
 and when the burst had been accepted both loaded lengths of the slot are
-cleared. The table port takes one burst at a time, and a replica beat
+cleared. WLAST is checked on refused bursts too.
+
+Every burst that ends with SLVERR, whatever the reason, counts once in
+CNT_REFUSED and raises REFUSED_WRITE. A WLAST fault also counts in CNT_WLAST
+and raises WLAST. The table port takes one burst at a time, and a replica beat
 occupies it for two cycles and a gain beat for four.
 
 The loaded length of each table counts the entries written contiguously from

@@ -1,0 +1,1320 @@
+// Bit-exact transaction-level model of the pulse-compression engine
+package fbk_model_pkg;
+  import fbk_pkg::*;
+
+  typedef struct {
+    logic [63:0] tdata;
+    logic [19:0] tuser;
+    logic        tlast;
+  } out_beat_t;
+
+  typedef struct {
+    longint re;
+    longint im;
+  } cpx_t;
+
+  typedef cpx_t cpx_arr_t[];
+  typedef fold_t fold_arr_t[];
+  typedef bit signed [127:0] wide_t;
+
+  // Arithmetic helpers
+
+  function automatic longint rnd(longint x, int s);
+    if (s > 0) return (x + (longint'(1) <<< (s - 1))) >>> s;
+    return x <<< (-s);
+  endfunction
+
+  function automatic wide_t rnd_wide(wide_t x, int s);
+    if (s > 0) return (x + (wide_t'(1) <<< (s - 1))) >>> s;
+    return x <<< (-s);
+  endfunction
+
+  function automatic int bitlen(wide_t x);
+    int b;
+    b = 0;
+    while (x > 0) begin
+      x = x >>> 1;
+      b++;
+    end
+    return b;
+  endfunction
+
+  function automatic longint labs(longint x);
+    return (x < 0) ? -x : x;
+  endfunction
+
+  function automatic longint l1(cpx_t x);
+    return labs(x.re) + labs(x.im);
+  endfunction
+
+  function automatic int brev(int t, int n);
+    int r;
+    r = 0;
+    for (int b = 0; b < n; b++) r |= ((t >> b) & 1) << (n - 1 - b);
+    return r;
+  endfunction
+
+  function automatic wide_t wmin(wide_t a, wide_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Short float, rounded up
+
+  function automatic fl8_t f8(longint x);
+    fl8_t f;
+    int e;
+    longint m;
+    if (x < 256) begin
+      f.mant = x[7:0];
+      f.exp = '0;
+      return f;
+    end
+    e = bitlen(x) - 8;
+    m = (x + (longint'(1) <<< e) - 1) >>> e;
+    if (m == 256) begin
+      m = 128;
+      e++;
+    end
+    f.mant = m[7:0];
+    f.exp = e[FL_EXP_W-1:0];
+    return f;
+  endfunction
+
+  function automatic longint f8_val(fl8_t f);
+    return longint'(f.mant) <<< f.exp;
+  endfunction
+
+  // Twiddle table
+
+  localparam int TW_Q = 4096;
+  int tw_cos[0:TW_Q];
+  bit tw_built = 1'b0;
+
+  function automatic void tw_build();
+    real v;
+    if (tw_built) return;
+    for (int i = 0; i <= TW_Q; i++) begin
+      v = $cos(3.141592653589793 * i / (2.0 * TW_Q)) * 262144.0;
+      if (v >= 0.0) tw_cos[i] = int'($floor(v + 0.5));
+      else tw_cos[i] = -int'($floor(-v + 0.5));
+    end
+    tw_built = 1'b1;
+  endfunction
+
+  function automatic cpx_t w16(int e);
+    cpx_t w;
+    int h, r;
+    tw_build();
+    h = e >> 12;
+    r = e % 4096;
+    case (h)
+      0: begin w.re = tw_cos[r];         w.im = -tw_cos[TW_Q - r]; end
+      1: begin w.re = -tw_cos[TW_Q - r]; w.im = -tw_cos[r];        end
+      2: begin w.re = -tw_cos[r];        w.im = tw_cos[TW_Q - r];  end
+      default: begin w.re = tw_cos[TW_Q - r]; w.im = tw_cos[r];    end
+    endcase
+    return w;
+  endfunction
+
+  function automatic cpx_t twiddle(int e, int len);
+    return w16(e * (16384 / len));
+  endfunction
+
+  function automatic cpx_t tw_mul(cpx_t x, cpx_t w, bit inverse);
+    cpx_t y;
+    if (inverse) w.im = -w.im;
+    y.re = rnd(x.re * w.re - x.im * w.im, TW_FRAC);
+    y.im = rnd(x.re * w.im + x.im * w.re, TW_FRAC);
+    return y;
+  endfunction
+
+  // Radix-2² transform core, input already in bit-reversed order.
+  // peak returns the largest component magnitude after any twiddle or butterfly.
+  function automatic cpx_arr_t sdf_core(cpx_arr_t a, int n, bit inverse, bit [INV_MAX_LOG2-1:0] shift,
+                                        output longint peak);
+    int len, half;
+    cpx_t u, v, sum, dif;
+    len = 1 << n;
+    peak = 0;
+    for (int s = 1; s <= n; s++) begin
+      // twiddles before a stage pair or the lone last stage
+      if ((s % 2 == 1) && (s > 1)) begin
+        if (s + 1 <= n) begin
+          int q, blk, kmask;
+          q = (s - 1) / 2;
+          blk = 1 << (2 * q + 2);
+          kmask = (1 << (2 * q)) - 1;
+          for (int idx = 0; idx < len; idx++) begin
+            int off, c, k, m;
+            off = idx & (blk - 1);
+            c = off >> (2 * q);
+            k = off & kmask;
+            m = ((c & 1) << 1) | (c >> 1);
+            if (m * k != 0) begin
+              a[idx] = tw_mul(a[idx], twiddle(m * k, blk), inverse);
+              if (labs(a[idx].re) > peak) peak = labs(a[idx].re);
+              if (labs(a[idx].im) > peak) peak = labs(a[idx].im);
+            end
+          end
+        end else begin
+          for (int k = 1; k < len / 2; k++) begin
+            a[len / 2 + k] = tw_mul(a[len / 2 + k], twiddle(k, len), inverse);
+            if (labs(a[len / 2 + k].re) > peak) peak = labs(a[len / 2 + k].re);
+            if (labs(a[len / 2 + k].im) > peak) peak = labs(a[len / 2 + k].im);
+          end
+        end
+      end
+
+      // butterflies
+      half = 1 << (s - 1);
+      for (int base = 0; base < len; base += 2 * half) begin
+        for (int k = 0; k < half; k++) begin
+          u = a[base + k];
+          v = a[base + k + half];
+          if ((s % 2 == 0) && (k >= half / 2)) begin
+            longint t;
+            t = v.re;
+            if (inverse) begin
+              v.re = -v.im;
+              v.im = t;
+            end else begin
+              v.re = v.im;
+              v.im = -t;
+            end
+          end
+          sum.re = u.re + v.re;
+          sum.im = u.im + v.im;
+          dif.re = u.re - v.re;
+          dif.im = u.im - v.im;
+          if (!inverse || shift[s-1]) begin
+            sum.re = rnd(sum.re, 1);
+            sum.im = rnd(sum.im, 1);
+            dif.re = rnd(dif.re, 1);
+            dif.im = rnd(dif.im, 1);
+          end
+          a[base + k] = sum;
+          a[base + k + half] = dif;
+          if (labs(sum.re) > peak) peak = labs(sum.re);
+          if (labs(sum.im) > peak) peak = labs(sum.im);
+          if (labs(dif.re) > peak) peak = labs(dif.re);
+          if (labs(dif.im) > peak) peak = labs(dif.im);
+        end
+      end
+    end
+    return a;
+  endfunction
+
+  // Forward transform of a record r[0 .. 2^n - 1]
+  function automatic cpx_arr_t fwd_transform(cpx_arr_t rec, int n);
+    cpx_arr_t a;
+    longint peak;
+    a = new[1 << n];
+    for (int t = 0; t < (1 << n); t++) begin
+      a[t].re = rec[brev(t, n)].re <<< FWD_FRAC;
+      a[t].im = rec[brev(t, n)].im <<< FWD_FRAC;
+    end
+    return sdf_core(a, n, 1'b0, '0, peak);
+  endfunction
+
+  // Inverse transform of a frame given in natural index order x[j]
+  function automatic cpx_arr_t inv_transform(cpx_arr_t x, int n, bit [INV_MAX_LOG2-1:0] shift,
+                                             output longint peak);
+    cpx_arr_t a;
+    a = new[1 << n];
+    for (int t = 0; t < (1 << n); t++) a[t] = x[brev(t, n)];
+    return sdf_core(a, n, 1'b1, shift, peak);
+  endfunction
+
+  // Scaling schedule
+  function automatic bit [INV_MAX_LOG2-1:0] schedule(wide_t pb, wide_t sb, int n, int sh, output int k);
+    bit [INV_MAX_LOG2-1:0] mask;
+    mask = '0;
+    k = 0;
+    for (int s = 1; s <= n; s++) begin
+      if (wmin(pb <<< s, sb) > (wide_t'(1) <<< (INV_LIMIT_LOG2 + sh + k))) begin
+        mask[s-1] = 1'b1;
+        k++;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Record statistics against folded tables
+  function automatic void record_stats(cpx_arr_t y, fold_arr_t fold, output wide_t peak, output wide_t sum);
+    wide_t term;
+    peak = 0;
+    sum = 0;
+    foreach (y[k]) begin
+      fl8_t f;
+      f = f8(l1(y[k]));
+      term = wide_t'(f8_val(f)) * wide_t'(f8_val(fold[k].peak));
+      if (term > peak) peak = term;
+      sum += wide_t'(f8_val(f)) * wide_t'(f8_val(fold[k].sum));
+    end
+  endfunction
+
+  // Reciprocal square root, g = sqrt(U / E) = gm * 2^eg
+  function automatic void rsqrt(longint energy, int u_log2, output int gm, output int eg);
+    wide_t lhs, rhs, e;
+    int t;
+    real guess;
+    e = energy;
+    eg = 0;
+    while ((wide_t'(1) <<< (u_log2 - 2 * eg)) < (e <<< 34)) eg--;
+    t = u_log2 - 2 * eg + 2;
+    rhs = wide_t'(1) <<< t;
+    guess = $sqrt((2.0 ** u_log2) / $itor(energy)) * (2.0 ** (-eg));
+    gm = int'($floor(guess + 0.5));
+    forever begin
+      lhs = wide_t'(2 * (gm + 1) - 1);
+      if (lhs * lhs * e <= rhs) gm++;
+      else break;
+    end
+    forever begin
+      lhs = wide_t'(2 * gm - 1);
+      if (lhs * lhs * e > rhs) gm--;
+      else break;
+    end
+    if (gm == (1 << GM_W)) begin
+      gm = 1 << (GM_W - 1);
+      eg++;
+    end
+  endfunction
+
+  // Waveform commit result
+  class fbk_wave_result;
+    int        nfft_log2;
+    int        u_log2;
+    int        l_u;
+    longint    energy;
+    int        gm;
+    int        eg;
+    wide_t     pb;
+    wide_t     sb;
+    int        kw;
+    bit [INV_MAX_LOG2-1:0] shift;
+    longint    inv_peak;
+    cpx_arr_t  ow;
+    longint    pk;
+    int        sa;
+    int        ea;
+    cpx_arr_t  ast;
+    fold_arr_t fold;
+
+    function void compute(cpx_arr_t replica, int nfft_log2_i, int u_log2_i, int l_u_i);
+      cpx_arr_t x;
+      int nt, nf;
+      nfft_log2 = nfft_log2_i;
+      u_log2 = u_log2_i;
+      l_u = l_u_i;
+      nf = 1 << nfft_log2;
+      nt = nf << u_log2;
+
+      // pre-pass
+      energy = 0;
+      pb = 0;
+      sb = 0;
+      x = new[nt];
+      for (int j = 0; j < nt; j++) begin
+        x[j].re = 0;
+        x[j].im = 0;
+        if (j < l_u) begin
+          energy += replica[j].re * replica[j].re + replica[j].im * replica[j].im;
+          x[j].re = replica[j].re <<< WF_SHIFT;
+          x[j].im = -(replica[j].im <<< WF_SHIFT);
+          if (l1(x[j]) > pb) pb = l1(x[j]);
+          sb += l1(x[j]);
+        end
+      end
+      if (energy == 0) return;
+      rsqrt(energy, u_log2, gm, eg);
+
+      // waveform frame
+      shift = schedule(pb, sb, nfft_log2 + u_log2, 0, kw);
+      ow = inv_transform(x, nfft_log2 + u_log2, shift, inv_peak);
+
+      // post-pass
+      pk = 0;
+      foreach (ow[j]) begin
+        if (labs(ow[j].re) > pk) pk = labs(ow[j].re);
+        if (labs(ow[j].im) > pk) pk = labs(ow[j].im);
+      end
+      sa = bitlen(pk) - MANT_PEAK_LOG2;
+      ea = sa + kw - WF_SHIFT;
+      ast = new[nt];
+      foreach (ow[j]) begin
+        ast[j].re = rnd(ow[j].re, sa);
+        ast[j].im = rnd(ow[j].im, sa);
+      end
+      fold = new[nf];
+      for (int k = 0; k < nf; k++) begin
+        longint amax, asum;
+        amax = 0;
+        asum = 0;
+        for (int v = 0; v < (1 << u_log2); v++) begin
+          if (l1(ast[k + v * nf]) > amax) amax = l1(ast[k + v * nf]);
+          asum += l1(ast[k + v * nf]);
+        end
+        fold[k].peak = f8(amax);
+        fold[k].sum = f8(asum);
+      end
+    endfunction
+  endclass
+
+  // One channel record from acceptance to egress
+  class fbk_record_result;
+    cpx_arr_t rec;
+    cpx_arr_t spec;
+    wide_t    peak;
+    wide_t    sum;
+    wide_t    pb;
+    wide_t    sb;
+    int       sh;
+    int       ep;
+    int       k;
+    int       exp_rec;
+    bit [INV_MAX_LOG2-1:0] shift;
+    longint   inv_peak;
+    cpx_arr_t pm;
+    cpx_arr_t o;
+    bit [63:0] bin_data[];
+    bit        bin_sat[];
+    int        first_bin;
+    int        last_bin;
+  endclass
+
+  // Record r[] of one channel from its kept samples
+  function automatic cpx_arr_t build_record(cpx_arr_t samples, int kept, regset_t rs, wavecfg_t wc);
+    cpx_arr_t r;
+    int nf, un, fill, m, nrec;
+    nf = 1 << wc.nfft_log2;
+    un = 1 << wc.u_log2;
+    m = rs.m;
+    nrec = rs.n_rec;
+    fill = (int'(wc.l_u) - 1 + un - 1) / un;
+    r = new[nf];
+    foreach (r[p]) begin
+      r[p].re = 0;
+      r[p].im = 0;
+    end
+    for (int p = m; p < kept; p++) r[p] = samples[p];
+    if (!rs.zmf && !(m == 0 && nrec == nf)) begin
+      for (int q = nrec; q < nrec + fill; q++) r[q % nf] = r[q - (nrec - m)];
+    end
+    return r;
+  endfunction
+
+  function automatic longint sat32(wide_t x, output bit sat);
+    sat = 1'b0;
+    if (x > 64'sh7fff_ffff) begin
+      sat = 1'b1;
+      return 64'sh7fff_ffff;
+    end
+    if (x < -64'sh8000_0000) begin
+      sat = 1'b1;
+      return -64'sh8000_0000;
+    end
+    return longint'(x);
+  endfunction
+
+  // Multiplier, inverse and egress of one record with its slot
+  function automatic fbk_record_result compute_record(cpx_arr_t rec, regset_t rs, fbk_wave_result slot);
+    fbk_record_result res;
+    cpx_arr_t prod_in;
+    int nf, nt, nlog2;
+    res = new();
+    res.rec = rec;
+    nf = 1 << slot.nfft_log2;
+    nt = nf << slot.u_log2;
+    nlog2 = slot.nfft_log2 + slot.u_log2;
+
+    res.spec = fwd_transform(rec, slot.nfft_log2);
+    record_stats(res.spec, slot.fold, res.peak, res.sum);
+
+    // mantissa shift and product
+    res.pb = res.peak * slot.gm;
+    res.sb = res.sum * slot.gm;
+    res.sh = 0;
+    while (res.pb > (wide_t'(1) <<< (MANT_PEAK_LOG2 + res.sh))) res.sh++;
+    res.pm = new[nt];
+    for (int j = 0; j < nt; j++) begin
+      cpx_t y, a;
+      wide_t pr, pi;
+      y = res.spec[j % nf];
+      a = slot.ast[j];
+      pr = wide_t'(y.re * a.re - y.im * a.im) * slot.gm;
+      pi = wide_t'(y.re * a.im + y.im * a.re) * slot.gm;
+      res.pm[j].re = longint'(rnd_wide(pr, res.sh));
+      res.pm[j].im = longint'(rnd_wide(pi, res.sh));
+    end
+    res.ep = (slot.nfft_log2 - FWD_FRAC) + slot.ea + slot.eg + res.sh;
+
+    // inverse
+    res.shift = schedule(res.pb, res.sb, nlog2, res.sh, res.k);
+    res.o = inv_transform(res.pm, nlog2, res.shift, res.inv_peak);
+    res.exp_rec = res.ep + res.k - nlog2;
+
+    // egress alignment and window
+    res.bin_data = new[nt];
+    res.bin_sat = new[nt];
+    for (int i = 0; i < nt; i++) begin
+      bit sat_re, sat_im;
+      longint vre, vim;
+      vre = sat32(rnd_wide(res.o[i].re, -(res.exp_rec + OUT_FRAC)), sat_re);
+      vim = sat32(rnd_wide(res.o[i].im, -(res.exp_rec + OUT_FRAC)), sat_im);
+      res.bin_data[i] = {vim[31:0], vre[31:0]};
+      res.bin_sat[i] = sat_re | sat_im;
+    end
+    res.first_bin = rs.zmf ? 0 : (int'(rs.m) << slot.u_log2);
+    res.last_bin = (int'(rs.n_rec) << slot.u_log2) - 1;
+    return res;
+  endfunction
+
+  // Bookkeeping of predicted output, used for counters that depend on egress timing
+  class fbk_pri_info;
+    bit [SEQ_W-1:0] seq;
+    int  beats;
+    int  records;
+    int  sat_emitted;
+    int  sat_all;
+    bit  short_pri;
+    bit  dropped;
+    int  record_end[$];   // cumulative beat count at the end of each record
+  endclass
+
+  // The model cannot see when a computation ends or when a RETIRED slot drains, so it takes
+  // every STATUS read as the truth for those transitions (after checking that they are legal),
+  // and CAUSE reads for the outcome of a computation. Tests must poll STATUS before relying on
+  // such a transition. Values that depend on that timing, or on points the interface leaves
+  // open, are returned with pred_valid low and checked here against every allowed value.
+  // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
+  // Real mode is refused at COMMIT, the gain table is stored but not applied and there is no
+  // budget check, as in the hardware of this version.
+  class fbk_model;
+    out_beat_t expected[$];
+
+    // Last record computed, for debugging a mismatch
+    fbk_record_result last_record;
+
+    // Shadow registers
+    bit [11:0] sh_m;
+    bit [12:0] sh_nrec;
+    bit [1:0]  sh_mode;
+    bit [7:0]  sh_chmask;
+    bit [14:0] sh_gate_st;
+    bit [14:0] sh_gate_len;
+    bit [23:0] sh_pri_cyc;
+    bit [3:0]  sh_nfft;
+    bit [1:0]  sh_u;
+    bit [14:0] sh_lu;
+
+    // Sets and slots
+    bit        act_valid;
+    bit        act_slot;
+    regset_t   act_rs;
+    bit        pend_valid;
+    bit        pend_wave;
+    bit        pend_slot;
+    regset_t   pend_rs;
+    slot_state_e slot_state[2];
+    wavecfg_t  slot_cfg[2];
+    fbk_wave_result slot_res[2];       // published once READY
+    fbk_wave_result slot_calc[2];      // computed at the waveform commit
+    bit        slot_aborted[2];
+    cpx_t      replica[2][INV_MAX_N];
+    bit [15:0] gain[2][GAIN_MAX_N];
+    int        rep_len[2];
+    int        gain_len[2];
+
+    // Interrupts and cause
+    bit [IRQ_W-1:0] irq_val;
+    bit [IRQ_W-1:0] irq_unknown;
+    bit [IRQ_W-1:0] irq_enable;
+    bit        ready_irq_taken;
+    bit        refuse_irq_taken;
+    bit [3:0]  cause_cands[$];
+    bit [3:0]  cause_future[$];
+
+    // Counters kept as ranges where the outcome depends on timing or an open reading
+    int        refused_lo, refused_hi;
+    int        wlast_lo, wlast_hi;
+    int        cnt_framing;
+    int        cnt_inact;
+    int        cnt_short;
+    int        overrun_known;
+    bit [SEQ_W-1:0] pri_seq;
+
+    // Ingress
+    bit        pri_open;
+    bit        pri_accepted;
+    bit [SEQ_W-1:0] pri_cur_seq;
+    int        pri_beats;
+    regset_t   pri_rs;
+    bit        pri_slot;
+    cpx_t      pri_samples[NUM_CH][$];
+
+    // Output bookkeeping
+    fbk_pri_info pris[$];
+    longint    beats_pushed;
+
+    function new();
+      for (int s = 0; s < 2; s++) begin
+        slot_res[s] = null;
+        slot_calc[s] = null;
+        rep_len[s] = 0;
+        gain_len[s] = 0;
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      expected.delete();
+      pris.delete();
+      beats_pushed = 0;
+      sh_m = '0;
+      sh_nrec = '0;
+      sh_mode = '0;
+      sh_chmask = '0;
+      sh_gate_st = '0;
+      sh_gate_len = '0;
+      sh_pri_cyc = '0;
+      sh_nfft = '0;
+      sh_u = '0;
+      sh_lu = '0;
+      act_valid = 1'b0;
+      act_slot = 1'b0;
+      act_rs = '0;
+      pend_valid = 1'b0;
+      pend_wave = 1'b0;
+      pend_slot = 1'b0;
+      pend_rs = '0;
+      for (int s = 0; s < 2; s++) begin
+        slot_state[s] = SLOT_FREE;
+        slot_cfg[s] = '0;
+        slot_aborted[s] = 1'b0;
+        rep_len[s] = 0;
+        gain_len[s] = 0;
+      end
+      irq_val = '0;
+      irq_unknown = '0;
+      irq_enable = '0;
+      ready_irq_taken = 1'b0;
+      refuse_irq_taken = 1'b0;
+      cause_cands.delete();
+      cause_cands.push_back(CAUSE_NONE);
+      cause_future.delete();
+      refused_lo = 0;
+      refused_hi = 0;
+      wlast_lo = 0;
+      wlast_hi = 0;
+      cnt_framing = 0;
+      cnt_inact = 0;
+      cnt_short = 0;
+      overrun_known = 0;
+      pri_seq = '0;
+      pri_open = 1'b0;
+      pri_accepted = 1'b0;
+      pri_beats = 0;
+      for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
+    endfunction
+
+    // Slots
+
+    function bit shadow_slot();
+      return act_valid ? !act_slot : 1'b0;
+    endfunction
+
+    function void slot_to_free(int s);
+      slot_state[s] = SLOT_FREE;
+      rep_len[s] = 0;
+      gain_len[s] = 0;
+    endfunction
+
+    function bit computing_slot(output int s);
+      for (s = 0; s < 2; s++) if (slot_state[s] == SLOT_COMPUTING) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Outcome of the computation running in slot s: READY, or FREE after ZERO_ENERGY or ABORT
+    function bit ends_ready(int s);
+      return !slot_aborted[s] && slot_calc[s] != null && slot_calc[s].energy != 0;
+    endfunction
+
+    // Counters
+
+    static function int clamp16(longint x);
+      return (x > 65535) ? 65535 : int'(x);
+    endfunction
+
+    function longint beats_popped();
+      return beats_pushed - expected.size();
+    endfunction
+
+    // Egress progress as far as the scoreboard has popped beats
+    function void egress_progress(output int unconfirmed, output int unconfirmed_short,
+                                  output int rec_lo, output int rec_hi,
+                                  output int sat_lo, output int sat_hi);
+      longint popped, base;
+      popped = beats_popped();
+      base = 0;
+      unconfirmed = 0;
+      unconfirmed_short = 0;
+      rec_lo = 0;
+      rec_hi = 0;
+      sat_lo = 0;
+      sat_hi = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        if (popped <= base) begin
+          unconfirmed++;
+          if (pris[i].short_pri) unconfirmed_short++;
+        end
+        rec_hi += pris[i].records;
+        sat_hi += pris[i].sat_all;
+        foreach (pris[i].record_end[r]) if (popped >= base + pris[i].record_end[r]) rec_lo++;
+        if (popped >= base + pris[i].beats) sat_lo += pris[i].sat_emitted;
+        base += pris[i].beats;
+      end
+      rec_lo = (rec_lo > 0) ? rec_lo - 1 : 0;
+    endfunction
+
+    // Scoreboard hook: the PRI at the head of expected[] was not emitted because it was dropped
+    // for lack of a record bank, which the model cannot predict. Returns the beats removed.
+    function int drop_head_pri();
+      longint popped, base;
+      int removed;
+      popped = beats_popped();
+      base = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        if (popped < base + pris[i].beats) begin
+          if (popped != base) begin
+            $error("model: PRI %0d dropped after %0d of its beats left", pris[i].seq, popped - base);
+            return 0;
+          end
+          removed = pris[i].beats;
+          for (int b = 0; b < removed; b++) void'(expected.pop_front());
+          beats_pushed -= removed;
+          // The drop happened at the PRI start, long before this call, so the interrupt bits
+          // it touched are left open until the next IRQ_STATUS read.
+          pris[i].dropped = 1'b1;
+          overrun_known++;
+          irq_unknown[IRQ_DROP_OVERRUN] = 1'b1;
+          if (pris[i].short_pri) begin
+            cnt_short--;
+            irq_unknown[IRQ_SHORT_PRI] = 1'b1;
+          end
+          return removed;
+        end
+        base += pris[i].beats;
+      end
+      $error("model: no PRI left to drop");
+      return 0;
+    endfunction
+
+    // Commit checks on a register set against slot sizes. Every failing cause is a candidate,
+    // because the specification gives no order among them.
+    function void check_set(regset_t rs, wavecfg_t wc, ref bit [3:0] causes[$]);
+      int n, u, un, nf, fill, m, nrec, lu;
+      bit range_bad;
+      n = wc.nfft_log2;
+      u = wc.u_log2;
+      un = 1 << u;
+      nf = 1 << n;
+      m = rs.m;
+      nrec = rs.n_rec;
+      lu = wc.l_u;
+      range_bad = 1'b0;
+      if (n < 8 || n > 12 || u > 3 || n + u > 14) range_bad = 1'b1;
+      if (nrec < 1 || nrec > nf || m >= nrec) range_bad = 1'b1;
+      if (lu < 1 || lu > (un << n) || un * m > 8192) range_bad = 1'b1;
+      if (rs.real_mode) range_bad = 1'b1;
+      if (range_bad) causes.push_back(CAUSE_RANGE);
+      fill = (lu >= 1) ? (lu - 1 + un - 1) / un : 0;
+      if (!rs.zmf) begin
+        if (!(m == 0 && nrec == nf) && (nrec + fill > nf + m || fill > nrec - m)) causes.push_back(CAUSE_FILL);
+      end else begin
+        if (nrec + fill > nf + m) causes.push_back(CAUSE_FILL);
+      end
+      if (rs.ch_mask == 0) causes.push_back(CAUSE_MASK);
+    endfunction
+
+    function regset_t shadow_set();
+      regset_t rs;
+      rs = '0;
+      rs.m = sh_m;
+      rs.n_rec = sh_nrec;
+      rs.real_mode = sh_mode[0];
+      rs.zmf = sh_mode[1];
+      rs.ch_mask = sh_chmask;
+      rs.gate_start = sh_gate_st;
+      rs.gate_len = sh_gate_len;
+      rs.pri_cycles = sh_pri_cyc;
+      return rs;
+    endfunction
+
+    // A refused commit reports through CAUSE and COMMIT_REFUSED only
+    function void refuse_commit(bit [3:0] causes[$]);
+      cause_cands = causes;
+      irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
+    endfunction
+
+    // Commands; returns PSLVERR
+    function bit command(bit [31:0] value);
+      bit [3:0] causes[$];
+      wavecfg_t wc;
+      int s;
+      if (!(value == 32'd1 || value == 32'd2 || value == 32'd4)) begin
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        return 1'b1;
+      end
+
+      // abort
+      if (value[CMD_ABORT]) begin
+        if (!pend_valid) return 1'b0;
+        pend_valid = 1'b0;
+        if (pend_wave) begin
+          s = pend_slot;
+          if (slot_state[s] == SLOT_READY) begin
+            slot_to_free(s);
+          end else if (slot_state[s] == SLOT_COMPUTING) begin
+            // The computation may have finished just before the ABORT, so SHADOW_READY is open until read.
+            slot_aborted[s] = 1'b1;
+            cause_future.push_back(CAUSE_ABORTED);
+            if (slot_calc[s] != null && slot_calc[s].energy != 0 && !ready_irq_taken)
+              irq_unknown[IRQ_SHADOW_READY] = 1'b1;
+          end
+        end
+        return 1'b0;
+      end
+
+      if (pend_valid) begin
+        causes.push_back(CAUSE_PENDING);
+        refuse_commit(causes);
+        return 1'b1;
+      end
+
+      // register commit
+      if (value[CMD_REG_COMMIT]) begin
+        if (!act_valid) begin
+          causes.push_back(CAUSE_NO_ACTIVE);
+          refuse_commit(causes);
+          return 1'b1;
+        end
+        check_set(shadow_set(), slot_cfg[act_slot], causes);
+        if (causes.size() != 0) begin
+          refuse_commit(causes);
+          return 1'b1;
+        end
+        pend_valid = 1'b1;
+        pend_wave = 1'b0;
+        pend_rs = shadow_set();
+        return 1'b0;
+      end
+
+      // waveform commit
+      s = shadow_slot();
+      wc.nfft_log2 = sh_nfft;
+      wc.u_log2 = sh_u;
+      wc.l_u = sh_lu;
+      if (slot_state[s] != SLOT_FREE) causes.push_back(CAUSE_SLOT_BUSY);
+      if (rep_len[s] < int'(sh_lu)) causes.push_back(CAUSE_NOT_LOADED);
+      check_set(shadow_set(), wc, causes);
+      if (causes.size() != 0) begin
+        refuse_commit(causes);
+        return 1'b1;
+      end
+      slot_cfg[s] = wc;
+      slot_state[s] = SLOT_COMPUTING;
+      slot_aborted[s] = 1'b0;
+      pend_valid = 1'b1;
+      pend_wave = 1'b1;
+      pend_slot = s;
+      pend_rs = shadow_set();
+      begin
+        cpx_arr_t rep;
+        rep = new[int'(sh_lu)];
+        foreach (rep[j]) rep[j] = replica[s][j];
+        slot_calc[s] = new();
+        slot_calc[s].compute(rep, sh_nfft, sh_u, sh_lu);
+      end
+      ready_irq_taken = 1'b0;
+      refuse_irq_taken = 1'b0;
+      if (slot_calc[s].energy == 0) cause_future.push_back(CAUSE_ZERO_ENERGY);
+      else cause_future.push_back(CAUSE_NONE);
+      return 1'b0;
+    endfunction
+
+    // Slot s left COMPUTING, as seen in STATUS
+    function void computation_ended(int s, slot_state_e seen);
+      bit [3:0] now[$];
+      if (seen == SLOT_READY) begin
+        if (!ends_ready(s)) $error("model: slot %0d READY, expected FREE after %s", s,
+                                   slot_aborted[s] ? "ABORT" : "ZERO_ENERGY");
+        slot_state[s] = SLOT_READY;
+        slot_res[s] = slot_calc[s];
+        if (!ready_irq_taken) irq_val[IRQ_SHADOW_READY] = 1'b1;
+        now = cause_cands;
+        now.push_back(CAUSE_NONE);
+      end else begin
+        if (ends_ready(s)) $error("model: slot %0d went FREE, expected READY", s);
+        slot_to_free(s);
+        if (pend_valid && pend_wave && pend_slot == s) pend_valid = 1'b0;
+        if (slot_aborted[s]) begin
+          now = cause_cands;
+          now.push_back(CAUSE_ABORTED);
+        end else begin
+          now.push_back(CAUSE_ZERO_ENERGY);
+          if (!refuse_irq_taken) irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
+        end
+      end
+      cause_cands = now;
+      cause_future.delete();
+    endfunction
+
+    function bit [31:0] status_value();
+      bit [31:0] v;
+      v = '0;
+      v[0] = act_valid;
+      v[1] = pend_valid;
+      v[2] = act_slot;
+      v[5:3] = slot_state[0];
+      v[8:6] = slot_state[1];
+      v[9] = shadow_slot();
+      return v;
+    endfunction
+
+    // Adopt slot transitions from a STATUS read
+    function bit status_read(bit [31:0] rdata, output bit [31:0] pred);
+      bit uncertain;
+      slot_state_e seen;
+      uncertain = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        seen = slot_state_e'(s == 0 ? rdata[5:3] : rdata[8:6]);
+        case (slot_state[s])
+          SLOT_COMPUTING: begin
+            uncertain = 1'b1;
+            if (seen == SLOT_READY || seen == SLOT_FREE) computation_ended(s, seen);
+            else if (seen != SLOT_COMPUTING)
+              $error("model: slot %0d COMPUTING seen as %0d (a PRI start may have met an unpolled READY)", s, seen);
+          end
+          SLOT_RETIRED: begin
+            uncertain = 1'b1;
+            if (seen == SLOT_FREE) slot_to_free(s);
+            else if (seen != SLOT_RETIRED) $error("model: slot %0d RETIRED seen as %0d", s, seen);
+          end
+          default: ;
+        endcase
+      end
+      pred = status_value();
+      return !uncertain;
+    endfunction
+
+    // Interrupt bits whose value can change at a time the model cannot know
+    function bit [IRQ_W-1:0] irq_timing_mask();
+      bit [IRQ_W-1:0] mask;
+      int unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi, s;
+      egress_progress(unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi);
+      mask = irq_unknown;
+      if (unconfirmed > 0 || overrun_known > 0) mask[IRQ_DROP_OVERRUN] = 1'b1;
+      if (unconfirmed_short > 0) mask[IRQ_SHORT_PRI] = 1'b1;
+      if (sat_hi > 0) mask[IRQ_SATURATION] = 1'b1;
+      if (computing_slot(s)) begin
+        if (ends_ready(s) && !ready_irq_taken) mask[IRQ_SHADOW_READY] = 1'b1;
+        if (!ends_ready(s) && !slot_aborted[s] && !refuse_irq_taken) mask[IRQ_COMMIT_REFUSE] = 1'b1;
+      end
+      return mask;
+    endfunction
+
+    function bit check_range(string name, int lo, int hi, bit [31:0] rdata);
+      if (rdata < clamp16(lo) || rdata > clamp16(hi)) begin
+        $error("model: %s read %0d, expected %0d .. %0d", name, rdata, clamp16(lo), clamp16(hi));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Register read value; valid is cleared where timing decides it
+    function void reg_read(bit [11:0] addr, bit [31:0] rdata, output bit [31:0] v, output bit valid);
+      int unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi;
+      bit [IRQ_W-1:0] mask;
+      v = '0;
+      valid = 1'b1;
+      case (addr)
+        REG_ID: v = ID_VALUE;
+        REG_CMD: v = '0;
+        REG_STATUS: valid = status_read(rdata, v);
+        REG_IRQ_STATUS: begin
+          mask = irq_timing_mask();
+          v[IRQ_W-1:0] = irq_val;
+          if (mask != 0) begin
+            valid = 1'b0;
+            if ((irq_val & ~rdata[IRQ_W-1:0] & ~irq_unknown) != 0)
+              $error("model: IRQ_STATUS bits %b cleared without a write", irq_val & ~rdata[IRQ_W-1:0]);
+            if (((rdata[IRQ_W-1:0] ^ irq_val) & ~mask) != 0)
+              $error("model: IRQ_STATUS %h, expected %h outside bits %b", rdata[IRQ_W-1:0], irq_val, mask);
+            if (mask[IRQ_SHADOW_READY] && rdata[IRQ_SHADOW_READY] && !irq_val[IRQ_SHADOW_READY]) ready_irq_taken = 1'b1;
+            if (mask[IRQ_COMMIT_REFUSE] && rdata[IRQ_COMMIT_REFUSE] && !irq_val[IRQ_COMMIT_REFUSE]) refuse_irq_taken = 1'b1;
+            irq_val = (irq_val & ~mask) | (rdata[IRQ_W-1:0] & mask);
+            irq_unknown = '0;
+          end
+        end
+        REG_IRQ_ENABLE: v[IRQ_W-1:0] = irq_enable;
+        REG_CAUSE: begin
+          bit found;
+          found = 1'b0;
+          foreach (cause_cands[i]) if (cause_cands[i] == rdata[3:0]) found = 1'b1;
+          foreach (cause_future[i]) if (cause_future[i] == rdata[3:0]) found = 1'b1;
+          v[3:0] = cause_cands[0];
+          if (cause_cands.size() != 1 || cause_future.size() != 0) begin
+            valid = 1'b0;
+            if (!found || rdata[31:4] != 0) $error("model: CAUSE read %0d, not among the possible causes", rdata);
+            cause_cands.delete();
+            cause_cands.push_back(rdata[3:0]);
+          end
+        end
+        REG_SH_M: v[11:0] = sh_m;
+        REG_SH_NREC: v[12:0] = sh_nrec;
+        REG_SH_MODE: v[1:0] = sh_mode;
+        REG_SH_CHMASK: v[7:0] = sh_chmask;
+        REG_SH_GATE_ST: v[14:0] = sh_gate_st;
+        REG_SH_GATE_LEN: v[14:0] = sh_gate_len;
+        REG_SH_PRI_CYC: v[23:0] = sh_pri_cyc;
+        REG_SH_NFFT: v[3:0] = sh_nfft;
+        REG_SH_U: v[1:0] = sh_u;
+        REG_SH_LU: v[14:0] = sh_lu;
+        REG_ACT_M: v[11:0] = act_rs.m;
+        REG_ACT_NREC: v[12:0] = act_rs.n_rec;
+        REG_ACT_MODE: v[1:0] = {act_rs.zmf, act_rs.real_mode};
+        REG_ACT_CHMASK: v[7:0] = act_rs.ch_mask;
+        REG_ACT_WAVE: begin
+          if (act_valid) begin
+            v[3:0] = slot_cfg[act_slot].nfft_log2;
+            v[5:4] = slot_cfg[act_slot].u_log2;
+            v[20:6] = slot_cfg[act_slot].l_u;
+          end
+        end
+        REG_SLOT0_EU_LO, REG_SLOT0_EU_HI, REG_SLOT0_G, REG_SLOT1_EU_LO, REG_SLOT1_EU_HI, REG_SLOT1_G: begin
+          int s;
+          s = addr[4];
+          if (slot_res[s] == null || !(slot_state[s] inside {SLOT_READY, SLOT_ACTIVE, SLOT_RETIRED})) begin
+            valid = 1'b0;
+          end else begin
+            case (addr[3:0])
+              4'h0: v = slot_res[s].energy[31:0];
+              4'h4: v[13:0] = slot_res[s].energy[45:32];
+              default: begin
+                v[17:0] = slot_res[s].gm[17:0];
+                v[26:18] = slot_res[s].eg[8:0];
+              end
+            endcase
+          end
+        end
+        REG_CNT_OVERRUN, REG_CNT_SHORT, REG_CNT_SAT, REG_CNT_RECORDS: begin
+          egress_progress(unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi);
+          valid = 1'b0;
+          case (addr)
+            REG_CNT_OVERRUN: begin
+              v = clamp16(overrun_known);
+              void'(check_range("CNT_OVERRUN", overrun_known, overrun_known + unconfirmed, rdata));
+            end
+            REG_CNT_SHORT: begin
+              v = clamp16(cnt_short);
+              void'(check_range("CNT_SHORT", cnt_short - unconfirmed_short, cnt_short, rdata));
+            end
+            REG_CNT_SAT: begin
+              v = clamp16(sat_hi);
+              void'(check_range("CNT_SAT", sat_lo, sat_hi, rdata));
+            end
+            default: begin
+              v = clamp16(rec_hi);
+              void'(check_range("CNT_RECORDS", rec_lo, rec_hi, rdata));
+            end
+          endcase
+          if (unconfirmed == 0 && addr == REG_CNT_OVERRUN) valid = 1'b1;
+          if (unconfirmed_short == 0 && addr == REG_CNT_SHORT) valid = 1'b1;
+        end
+        REG_CNT_INACT: v = clamp16(cnt_inact);
+        REG_CNT_FRAMING: v = clamp16(cnt_framing);
+        REG_CNT_REFUSED: begin
+          v = clamp16(refused_hi);
+          if (refused_lo != refused_hi) begin
+            valid = 1'b0;
+            if (check_range("CNT_REFUSED", refused_lo, refused_hi, rdata)) begin
+              refused_lo = rdata;
+              refused_hi = rdata;
+            end
+          end
+        end
+        REG_CNT_WLAST: begin
+          v = clamp16(wlast_hi);
+          if (wlast_lo != wlast_hi) begin
+            valid = 1'b0;
+            if (check_range("CNT_WLAST", wlast_lo, wlast_hi, rdata)) begin
+              wlast_lo = rdata;
+              wlast_hi = rdata;
+            end
+          end
+        end
+        REG_PRI_SEQ: v[15:0] = pri_seq;
+        default: v = '0;
+      endcase
+    endfunction
+
+    function bit mapped(bit [11:0] addr);
+      return addr inside {REG_ID, REG_CMD, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CAUSE,
+                          REG_SH_M, REG_SH_NREC, REG_SH_MODE, REG_SH_CHMASK, REG_SH_GATE_ST,
+                          REG_SH_GATE_LEN, REG_SH_PRI_CYC, REG_SH_NFFT, REG_SH_U, REG_SH_LU,
+                          REG_ACT_M, REG_ACT_NREC, REG_ACT_MODE, REG_ACT_CHMASK, REG_ACT_WAVE,
+                          REG_SLOT0_EU_LO, REG_SLOT0_EU_HI, REG_SLOT0_G,
+                          REG_SLOT1_EU_LO, REG_SLOT1_EU_HI, REG_SLOT1_G,
+                          REG_CNT_OVERRUN, REG_CNT_INACT, REG_CNT_FRAMING, REG_CNT_SHORT,
+                          REG_CNT_SAT, REG_CNT_REFUSED, REG_CNT_WLAST, REG_CNT_RECORDS, REG_PRI_SEQ};
+    endfunction
+
+    function bit writable(bit [11:0] addr);
+      return addr inside {REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SH_M, REG_SH_NREC, REG_SH_MODE,
+                          REG_SH_CHMASK, REG_SH_GATE_ST, REG_SH_GATE_LEN, REG_SH_PRI_CYC,
+                          REG_SH_NFFT, REG_SH_U, REG_SH_LU};
+    endfunction
+
+    function bit apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            bit [31:0] rdata, output bit [31:0] pred_rdata, output bit pred_valid);
+      pred_rdata = '0;
+      pred_valid = 1'b0;
+
+      // reads
+      if (!write) begin
+        if (!mapped(addr)) begin
+          refused_lo++;
+          refused_hi++;
+          irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+          return 1'b1;
+        end
+        reg_read(addr, rdata, pred_rdata, pred_valid);
+        return 1'b0;
+      end
+
+      // writes
+      if (!mapped(addr) || !writable(addr) || strb != 4'hf) begin
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        return 1'b1;
+      end
+      if (addr inside {REG_SH_NFFT, REG_SH_U, REG_SH_LU} && slot_state[shadow_slot()] != SLOT_FREE) begin
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        return 1'b1;
+      end
+      case (addr)
+        REG_CMD: return command(wdata);
+        REG_IRQ_STATUS: irq_val &= ~wdata[IRQ_W-1:0];
+        REG_IRQ_ENABLE: irq_enable = wdata[IRQ_W-1:0];
+        REG_SH_M: sh_m = wdata[11:0];
+        REG_SH_NREC: sh_nrec = wdata[12:0];
+        REG_SH_MODE: sh_mode = wdata[1:0];
+        REG_SH_CHMASK: sh_chmask = wdata[7:0];
+        REG_SH_GATE_ST: sh_gate_st = wdata[14:0];
+        REG_SH_GATE_LEN: sh_gate_len = wdata[14:0];
+        REG_SH_PRI_CYC: sh_pri_cyc = wdata[23:0];
+        REG_SH_NFFT: sh_nfft = wdata[3:0];
+        REG_SH_U: sh_u = wdata[1:0];
+        REG_SH_LU: sh_lu = wdata[14:0];
+        default: ;
+      endcase
+      return 1'b0;
+    endfunction
+
+    // Table port
+    function bit [1:0] tbl_burst(bit [31:0] awaddr, bit [7:0] awlen, bit [2:0] awsize, bit [1:0] awburst,
+                                 bit [63:0] wdata[$], bit [7:0] wstrb[$], bit wlast[$]);
+      int s, sel, off, table_bytes, beats, entry_bytes, start, stop, written;
+      bit refuse, strobe_bad, wlast_bad;
+      s = shadow_slot();
+      sel = awaddr[TBL_SEL_BIT];
+      off = awaddr[15:0];
+      table_bytes = sel ? 2 * GAIN_MAX_N : 4 * INV_MAX_N;
+      entry_bytes = sel ? 2 : 4;
+      beats = int'(awlen) + 1;
+      refuse = slot_state[s] != SLOT_FREE || awaddr[31:17] != 0 || awsize != 3'd3 || awburst != 2'b01 ||
+               awaddr[2:0] != 0 || off + 8 * beats > table_bytes;
+
+      // WLAST must come on beat awlen and nowhere else
+      wlast_bad = wdata.size() != beats;
+      foreach (wlast[i]) if (wlast[i] != (i == beats - 1)) wlast_bad = 1'b1;
+
+      if (refuse) begin
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        if (wlast_bad) begin
+          wlast_lo++;
+          wlast_hi++;
+          irq_val[IRQ_WLAST] = 1'b1;
+        end
+        return 2'b10;
+      end
+
+      // data
+      strobe_bad = 1'b0;
+      written = (wdata.size() < beats) ? wdata.size() : beats;
+      for (int i = 0; i < written; i++) begin
+        if (wstrb[i] != 8'hff) begin
+          strobe_bad = 1'b1;
+          continue;
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (!sel) begin
+            int j;
+            j = off / 4 + 2 * i + h;
+            replica[s][j].re = longint'(signed'(wdata[i][32*h+:16]));
+            replica[s][j].im = longint'(signed'(wdata[i][32*h+16+:16]));
+          end
+        end
+        if (sel) for (int e = 0; e < 4; e++) gain[s][off / 2 + 4 * i + e] = wdata[i][16*e+:16];
+        if (i < beats && wlast[i] && i != beats - 1) break;
+      end
+
+      // Every burst that ends with SLVERR counts as refused
+      if (wlast_bad) begin
+        wlast_lo++;
+        wlast_hi++;
+        irq_val[IRQ_WLAST] = 1'b1;
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        gain_len[s] = 0;
+        rep_len[s] = 0;
+        return 2'b10;
+      end
+      if (strobe_bad) begin
+        refused_lo++;
+        refused_hi++;
+        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        return 2'b10;
+      end
+
+      // loaded length
+      start = off / entry_bytes;
+      stop = (off + 8 * beats) / entry_bytes;
+      if (sel) begin
+        if (start <= gain_len[s] && stop > gain_len[s]) gain_len[s] = stop;
+      end else begin
+        if (start <= rep_len[s] && stop > rep_len[s]) rep_len[s] = stop;
+      end
+      return 2'b00;
+    endfunction
+
+    // Ingress
+
+    function void pri_close();
+      int kept, nrec;
+      fbk_pri_info info;
+      pri_open = 1'b0;
+      if (!pri_accepted) return;
+      nrec = pri_rs.n_rec;
+      kept = (pri_beats < nrec) ? pri_beats : nrec;
+      info = new();
+      info.seq = pri_cur_seq;
+      info.short_pri = kept < nrec;
+      if (info.short_pri) begin
+        cnt_short++;
+        irq_val[IRQ_SHORT_PRI] = 1'b1;
+      end
+      info.beats = 0;
+      info.records = 0;
+      info.sat_emitted = 0;
+      info.sat_all = 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        cpx_arr_t samples, rec;
+        fbk_record_result res;
+        if (!pri_rs.ch_mask[c]) continue;
+        samples = new[kept];
+        foreach (samples[p]) samples[p] = pri_samples[c][p];
+        rec = build_record(samples, kept, pri_rs, slot_cfg[pri_slot]);
+        res = compute_record(rec, pri_rs, slot_res[pri_slot]);
+        last_record = res;
+        for (int i = 0; i < res.bin_data.size(); i++) begin
+          if (res.bin_sat[i]) info.sat_all++;
+          if (i >= res.first_bin && i <= res.last_bin) begin
+            out_beat_t b;
+            b.tdata = res.bin_data[i];
+            b.tuser = {res.bin_sat[i], pri_cur_seq, 3'(c)};
+            b.tlast = (i == res.last_bin);
+            expected.push_back(b);
+            beats_pushed++;
+            info.beats++;
+            if (res.bin_sat[i]) info.sat_emitted++;
+          end
+        end
+        info.records++;
+        info.record_end.push_back(info.beats);
+      end
+      pris.push_back(info);
+      for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
+    endfunction
+
+    function void pri_begin();
+      // pending swap, before acceptance
+      if (pend_valid) begin
+        if (!pend_wave) begin
+          act_rs = pend_rs;
+          pend_valid = 1'b0;
+          irq_val[IRQ_SWAP_DONE] = 1'b1;
+        end else if (slot_state[pend_slot] == SLOT_READY) begin
+          if (act_valid) slot_state[act_slot] = SLOT_RETIRED;
+          slot_state[pend_slot] = SLOT_ACTIVE;
+          act_slot = pend_slot;
+          act_valid = 1'b1;
+          act_rs = pend_rs;
+          pend_valid = 1'b0;
+          irq_val[IRQ_SWAP_DONE] = 1'b1;
+        end
+      end
+
+      pri_cur_seq = pri_seq;
+      pri_seq++;
+      pri_open = 1'b1;
+      pri_beats = 0;
+      pri_accepted = act_valid;
+      if (!act_valid) begin
+        cnt_inact++;
+        irq_val[IRQ_DROP_INACTIVE] = 1'b1;
+      end
+      pri_rs = act_rs;
+      pri_slot = act_slot;
+      for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
+    endfunction
+
+    function void axis_beat(bit [255:0] tdata, bit tuser, bit tlast);
+      if (tuser) begin
+        if (pri_open) begin
+          cnt_framing++;
+          irq_val[IRQ_FRAMING] = 1'b1;
+          pri_close();
+        end
+        pri_begin();
+      end else if (!pri_open) begin
+        cnt_framing++;
+        irq_val[IRQ_FRAMING] = 1'b1;
+        return;
+      end
+
+      if (pri_accepted && pri_beats < int'(pri_rs.n_rec)) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          cpx_t x;
+          x.re = longint'(signed'(tdata[32*c+:16]));
+          x.im = longint'(signed'(tdata[32*c+16+:16]));
+          pri_samples[c].push_back(x);
+        end
+      end
+      pri_beats++;
+      if (tlast) pri_close();
+    endfunction
+  endclass
+
+endpackage

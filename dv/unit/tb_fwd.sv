@@ -1,0 +1,507 @@
+// Unit testbench of the forward transform against the model
+module tb;
+  import fbk_pkg::*;
+  import fbk_model_pkg::*;
+
+  localparam longint CYCLE_LIMIT = 20_000_000;
+  localparam int STALL_LIMIT = 60_000;
+
+  typedef enum int {
+    PAT_RANDOM,
+    PAT_TONE,
+    PAT_DC,
+    PAT_NYQUIST,
+    PAT_ZERO,
+    PAT_SMALL
+  } pattern_e;
+
+  // One record with its expected spectrum
+  class fwd_item;
+    int       n;
+    pattern_e pattern;
+    cpx_arr_t rec;
+    desc_t    desc;
+    cpx_arr_t spec;
+    wide_t    peak;
+    wide_t    sum;
+
+    function new(int n_i, pattern_e pattern_i);
+      int len, bin;
+      real amp, ang;
+      n = n_i;
+      pattern = pattern_i;
+      len = 1 << n;
+      rec = new[len];
+      bin = $urandom_range(0, len - 1);
+      amp = 32767.0 * (1.0 + $urandom_range(0, 40) / 100.0);
+      foreach (rec[p]) begin
+        case (pattern)
+          PAT_RANDOM: begin
+            rec[p].re = longint'(signed'(16'($urandom)));
+            rec[p].im = longint'(signed'(16'($urandom)));
+          end
+          PAT_TONE: begin
+            ang = 2.0 * 3.141592653589793 * bin * p / len;
+            rec[p].re = clip(amp * $cos(ang));
+            rec[p].im = clip(amp * $sin(ang));
+          end
+          PAT_DC: begin
+            rec[p].re = -32768;
+            rec[p].im = (bin % 2 == 0) ? -32768 : 32767;
+          end
+          PAT_NYQUIST: begin
+            rec[p].re = (p % 2 == 0) ? 32767 : -32768;
+            rec[p].im = (p % 2 == 0) ? -32768 : 32767;
+          end
+          PAT_SMALL: begin
+            rec[p].re = $signed($urandom_range(0, 6)) - 3;
+            rec[p].im = $signed($urandom_range(0, 6)) - 3;
+          end
+          default: begin
+            rec[p].re = 0;
+            rec[p].im = 0;
+          end
+        endcase
+      end
+      for (int w = 0; w < $bits(desc_t); w += 32) desc[w+:32] = $urandom;
+      desc.wc.nfft_log2 = n[LOG2_W-1:0];
+    endfunction
+
+    static function longint clip(real x);
+      longint v;
+      v = longint'(x);
+      if (v > 32767) v = 32767;
+      if (v < -32768) v = -32768;
+      return v;
+    endfunction
+  endclass
+
+  logic       clk;
+  logic       rst_n;
+  logic       fwd_ready;
+  logic       rd_valid;
+  logic       rd_sof;
+  logic       rd_eof;
+  cpx16_t     rd_data;
+  desc_t      rd_desc;
+  logic       fold_rd_en;
+  logic       fold_rd_slot;
+  logic [FWD_MAX_LOG2-1:0] fold_rd_addr;
+  fold_t      fold_rd_data;
+  logic       spec_valid;
+  desc_t      spec_desc;
+  stats_t     spec_stats;
+  logic       spec_take;
+  logic       spec_done;
+  logic       spec_rd_en;
+  logic [FWD_MAX_LOG2-1:0] spec_rd_addr;
+  cpx_fwd_t   spec_rd_data;
+  logic       idle;
+
+  fbk_fwd dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .fwd_ready_o    (fwd_ready),
+    .rd_valid_i     (rd_valid),
+    .rd_sof_i       (rd_sof),
+    .rd_eof_i       (rd_eof),
+    .rd_data_i      (rd_data),
+    .rd_desc_i      (rd_desc),
+    .fold_rd_en_o   (fold_rd_en),
+    .fold_rd_slot_o (fold_rd_slot),
+    .fold_rd_addr_o (fold_rd_addr),
+    .fold_rd_data_i (fold_rd_data),
+    .spec_valid_o   (spec_valid),
+    .spec_desc_o    (spec_desc),
+    .spec_stats_o   (spec_stats),
+    .spec_take_i    (spec_take),
+    .spec_done_i    (spec_done),
+    .spec_rd_en_i   (spec_rd_en),
+    .spec_rd_addr_i (spec_rd_addr),
+    .spec_rd_data_o (spec_rd_data),
+    .idle_o         (idle)
+  );
+
+  int passed;
+  int failed;
+  longint cycle;
+  longint last_progress;
+  fwd_item pending[$];
+  int records_sent;
+  int records_checked;
+  int take_delay_max;
+  int read_gap_pct;
+  longint abort_cycle;
+  int reset_epoch;
+
+  // Traffic stops at abort_cycle for a reset in mid-record
+  function automatic bit aborted();
+    return cycle >= abort_cycle;
+  endfunction
+
+  // Folded tables of both slots, changed only while the unit is idle
+  fold_t fold_table[2][FWD_MAX_N];
+
+  always @(posedge clk) if (fold_rd_en) fold_rd_data <= fold_table[fold_rd_slot][fold_rd_addr];
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT || (pending.size() != 0 && cycle - last_progress > STALL_LIMIT)) begin
+      $error("watchdog: stuck at cycle %0d with %0d spectra outstanding", cycle, pending.size());
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  function automatic fold_arr_t slot_fold(int s);
+    fold_arr_t f;
+    f = new[FWD_MAX_N];
+    foreach (f[k]) f[k] = fold_table[s][k];
+    return f;
+  endfunction
+
+  // kind 0: F8 of realistic magnitudes, 1: largest realistic values, 2: small values
+  function automatic void fill_folds(int kind);
+    longint amax, asum;
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < FWD_MAX_N; k++) begin
+        case (kind)
+          0: begin
+            amax = $urandom_range(0, 1 << 23);
+            asum = amax * $urandom_range(1, 8);
+            fold_table[s][k].peak = f8(amax);
+            fold_table[s][k].sum = f8(asum);
+          end
+          1: begin
+            fold_table[s][k].peak.mant = 8'hff;
+            fold_table[s][k].peak.exp = 5'd16;
+            fold_table[s][k].sum.mant = 8'hff;
+            fold_table[s][k].sum.exp = 5'd19;
+          end
+          default: begin
+            fold_table[s][k].peak = f8($urandom_range(0, 300));
+            fold_table[s][k].sum = f8($urandom_range(0, 1200));
+          end
+        endcase
+      end
+    end
+  endfunction
+
+  // Record stream, brev order, contiguous
+  task automatic send(fwd_item item);
+    int len;
+    len = 1 << item.n;
+    item.spec = fwd_transform(item.rec, item.n);
+    begin
+      cpx_arr_t a;
+      longint peak;
+      a = new[len];
+      foreach (a[t]) begin
+        a[t].re = item.rec[brev(t, item.n)].re <<< FWD_FRAC;
+        a[t].im = item.rec[brev(t, item.n)].im <<< FWD_FRAC;
+      end
+      void'(sdf_core(a, item.n, 1'b0, '0, peak));
+      if (peak >= (longint'(1) <<< (FWD_W - 1))) begin
+        failed++;
+        $error("model: forward word of %0d overflows %0d bits (n=%0d %s)", peak, FWD_W, item.n, item.pattern.name());
+      end
+    end
+    record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
+    forever begin
+      @(negedge clk);
+      if (aborted()) return;
+      if (fwd_ready) break;
+    end
+    pending.push_back(item);
+    for (int t = 0; t < len; t++) begin
+      if (aborted()) break;
+      rd_valid <= 1'b1;
+      rd_sof <= (t == 0);
+      rd_eof <= (t == len - 1);
+      rd_data.i <= item.rec[brev(t, item.n)].re[15:0];
+      rd_data.q <= item.rec[brev(t, item.n)].im[15:0];
+      rd_desc <= (t == 0) ? item.desc : desc_t'({$urandom, $urandom, $urandom, $urandom});
+      @(posedge clk);
+    end
+    rd_valid <= 1'b0;
+    rd_sof <= 1'b0;
+    rd_eof <= 1'b0;
+    if (!aborted()) records_sent++;
+  endtask
+
+  // Multiplier side: take, read every word, release
+  task automatic consume(fwd_item item);
+    int len, order, un, errors, epoch;
+    int addr_q[$];
+    bit prev_en;
+    int prev_addr;
+    cpx_fwd_t held;
+
+    len = 1 << item.n;
+    errors = 0;
+    epoch = reset_epoch;
+
+    // descriptor and statistics while waiting
+    if (spec_desc !== item.desc) begin
+      errors++;
+      $error("record %0d (n=%0d): spec_desc differs", records_checked, item.n);
+    end
+    if (spec_stats.peak !== item.peak[PEAK_W-1:0] || spec_stats.l1 !== item.sum[L1_W-1:0]) begin
+      errors++;
+      $error("record %0d (n=%0d %s): stats P=%0d S=%0d, expected P=%0d S=%0d", records_checked, item.n,
+             item.pattern.name(), spec_stats.peak, spec_stats.l1, item.peak, item.sum);
+    end
+
+    // read order
+    order = $urandom_range(0, 2);
+    case (order)
+      0: for (int k = 0; k < len; k++) addr_q.push_back(k);
+      1: begin
+        un = 1 << $urandom_range(0, 14 - item.n > 3 ? 3 : 14 - item.n);
+        for (int t = 0; t < len * un; t++) addr_q.push_back(brev(t, item.n + $clog2(un)) % len);
+      end
+      default: begin
+        for (int k = 0; k < len; k++) addr_q.push_back(k);
+        addr_q.shuffle();
+      end
+    endcase
+
+    @(posedge clk);
+    if (aborted() || epoch != reset_epoch) return;
+    spec_take <= 1'b1;
+    @(posedge clk);
+    spec_take <= 1'b0;
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    if (aborted() || epoch != reset_epoch) return;
+
+    prev_en = 1'b0;
+    prev_addr = 0;
+    held = spec_rd_data;
+    while (addr_q.size() != 0 || prev_en) begin
+      bit en;
+      int addr;
+      en = 1'b0;
+      addr = $urandom_range(0, len - 1);
+      if (addr_q.size() != 0 && $urandom_range(0, 99) >= read_gap_pct) begin
+        en = 1'b1;
+        addr = addr_q.pop_front();
+      end
+      spec_rd_en <= en;
+      spec_rd_addr <= addr[FWD_MAX_LOG2-1:0];
+      spec_done <= en && addr_q.size() == 0 && $urandom_range(0, 1);
+      @(negedge clk);
+      if (aborted() || epoch != reset_epoch) begin
+        spec_rd_en <= 1'b0;
+        spec_done <= 1'b0;
+        return;
+      end
+      if (prev_en) begin
+        if (spec_rd_data.re !== item.spec[prev_addr].re[FWD_W-1:0] ||
+            spec_rd_data.im !== item.spec[prev_addr].im[FWD_W-1:0]) begin
+          errors++;
+          if (errors < 6)
+            $error("record %0d (n=%0d %s) bin %0d: seen (%0d, %0d), expected (%0d, %0d)", records_checked, item.n,
+                   item.pattern.name(), prev_addr, spec_rd_data.re, spec_rd_data.im,
+                   item.spec[prev_addr].re, item.spec[prev_addr].im);
+        end
+        held = spec_rd_data;
+      end else if (spec_rd_data !== held) begin
+        errors++;
+        if (errors < 6) $error("record %0d: read data did not hold", records_checked);
+      end
+      prev_en = en;
+      prev_addr = addr;
+      @(posedge clk);
+      if (spec_done) break;
+      if (aborted()) begin
+        spec_rd_en <= 1'b0;
+        spec_done <= 1'b0;
+        return;
+      end
+    end
+    spec_rd_en <= 1'b0;
+    if (!spec_done) begin
+      spec_done <= 1'b1;
+      @(posedge clk);
+    end
+    spec_done <= 1'b0;
+    if (prev_en) begin
+      @(negedge clk);
+      if (aborted() || epoch != reset_epoch) return;
+      if (spec_rd_data.re !== item.spec[prev_addr].re[FWD_W-1:0] ||
+          spec_rd_data.im !== item.spec[prev_addr].im[FWD_W-1:0]) begin
+        errors++;
+        $error("record %0d (n=%0d) last bin %0d differs", records_checked, item.n, prev_addr);
+      end
+      @(posedge clk);
+    end
+
+    if (errors == 0) passed++;
+    else failed++;
+    records_checked++;
+    last_progress = cycle;
+  endtask
+
+  // Consumer loop: serve spectra in order with random delays
+  initial begin
+    fwd_item item;
+    wait (rst_n === 1'b1);
+    forever begin
+      @(negedge clk);
+      if (aborted() || !rst_n) continue;
+      if (spec_valid === 1'b1) begin
+        if (pending.size() == 0) begin
+          failed++;
+          $error("spec_valid without a record outstanding");
+          @(posedge clk);
+          continue;
+        end
+        repeat ($urandom_range(0, take_delay_max)) @(posedge clk);
+        @(negedge clk);
+        if (aborted() || pending.size() == 0 || spec_valid !== 1'b1) continue;
+        item = pending.pop_front();
+        consume(item);
+      end
+    end
+  end
+
+  // Reset in mid-traffic, then a record in the first cycle after it
+  task automatic reset_in_traffic(int window);
+    fwd_item item;
+    abort_cycle = cycle + $urandom_range(1, window);
+    while (!aborted()) begin
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_RANDOM);
+      send(item);
+    end
+    // A record is only cut by reset, so assert it in the step where the stream stopped
+    if (rd_valid !== 1'b1) @(posedge clk);
+    rst_n <= 1'b0;
+    rd_valid <= 1'b0;
+    rd_sof <= 1'b0;
+    rd_eof <= 1'b0;
+    spec_take <= 1'b0;
+    spec_done <= 1'b0;
+    spec_rd_en <= 1'b0;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    pending.delete();
+    records_sent = records_checked;
+    reset_epoch++;
+    rst_n <= 1'b1;
+    abort_cycle = CYCLE_LIMIT;
+    @(negedge clk);
+    if (idle !== 1'b1 || spec_valid !== 1'b0 || fwd_ready !== 1'b1) begin
+      failed++;
+      $error("after a reset in traffic: idle %b spec_valid %b fwd_ready %b", idle, spec_valid, fwd_ready);
+    end
+    item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_TONE);
+    send(item);
+    wait_drained();
+  endtask
+
+  task automatic wait_drained();
+    while (pending.size() != 0 || !idle) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    fwd_item item;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    last_progress = 0;
+    records_sent = 0;
+    records_checked = 0;
+    take_delay_max = 20;
+    read_gap_pct = 10;
+    abort_cycle = CYCLE_LIMIT;
+    reset_epoch = 0;
+    rd_valid = 1'b0;
+    rd_sof = 1'b0;
+    rd_eof = 1'b0;
+    rd_data = '0;
+    rd_desc = '0;
+    spec_take = 1'b0;
+    spec_done = 1'b0;
+    spec_rd_en = 1'b0;
+    spec_rd_addr = '0;
+    fold_rd_data = '0;
+    fill_folds(0);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (idle !== 1'b1 || spec_valid !== 1'b0) begin
+      failed++;
+      $error("not idle after reset");
+    end
+
+    // every size and pattern
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      for (int p = PAT_RANDOM; p <= PAT_SMALL; p++) begin
+        item = new(n, pattern_e'(p));
+        send(item);
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+      end
+    end
+    wait_drained();
+
+    // largest fold values
+    fill_folds(1);
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      item = new(n, PAT_DC);
+      send(item);
+      item = new(n, PAT_RANDOM);
+      send(item);
+    end
+    wait_drained();
+
+    // back to back, same size, fast consumer
+    fill_folds(2);
+    take_delay_max = 2;
+    read_gap_pct = 0;
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      repeat (4) begin
+        item = new(n, pattern_e'($urandom_range(PAT_RANDOM, PAT_SMALL)));
+        send(item);
+      end
+    end
+    wait_drained();
+
+    // size changes, slow consumer
+    fill_folds(0);
+    take_delay_max = 3000;
+    read_gap_pct = 30;
+    repeat (30) begin
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), pattern_e'($urandom_range(PAT_RANDOM, PAT_SMALL)));
+      send(item);
+      if ($urandom_range(0, 1)) repeat ($urandom_range(0, 500)) @(posedge clk);
+    end
+    wait_drained();
+
+    // size changes, back to back, fast consumer
+    take_delay_max = 0;
+    read_gap_pct = 0;
+    repeat (30) begin
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_RANDOM);
+      send(item);
+    end
+    wait_drained();
+
+    // resets in mid-traffic
+    take_delay_max = 200;
+    read_gap_pct = 10;
+    reset_in_traffic(300);
+    reset_in_traffic(5000);
+    reset_in_traffic(20000);
+
+    if (records_checked != records_sent) begin
+      failed++;
+      $error("%0d records sent, %0d spectra checked", records_sent, records_checked);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+endmodule
