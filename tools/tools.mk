@@ -10,3 +10,6 @@ SIM_CACHE_OPT := --cache
 ELAB_CMD      := gatesyn lint --rules chip --no-latches
 ELAB_TOP_OPT  := --top
 ELAB_TRUST    := --ours
+
+# Random initial state of the engine's flops and memories for top-level runs
+SIM_RANDOM_START := --two-state=random:{seed} --two-state-module fbk_top
