@@ -28,7 +28,7 @@ test: test-py test-sim
 test-sim:
 	$(PYTHON) dv/run_tests.py --list $(REGRESS) --known $(KNOWN) \
 	  --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) --top-opt=$(SIM_TOP_OPT) \
-	  --cache-opt=$(SIM_CACHE_OPT) --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+	  --cache-opt=$(SIM_CACHE_OPT) --random-start="$(SIM_RANDOM_START)" --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
 
 test-py:
 	$(PYTHON) -m pytest -q dv/pymodel

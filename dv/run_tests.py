@@ -23,14 +23,15 @@ def read_list(path):
                 cut = words.index("--check")
                 words, check = words[:cut], words[cut + 1:]
             plusargs = [w for w in words if w.startswith("+")]
-            words = [w for w in words if not w.startswith("+")]
+            random_start = "@random" in words
+            words = [w for w in words if not w.startswith("+") and w != "@random"]
             if len(words) < 4:
                 sys.exit(f"{path}:{number}: expected 'filelist top test seed...'")
             filelist, top, test, seeds = words[0], words[1], words[2], words[3:]
             for seed in seeds:
                 if not seed.isdigit():
                     sys.exit(f"{path}:{number}: seed '{seed}' is not a number")
-                runs.append((filelist, top, test, int(seed), plusargs, check))
+                runs.append((filelist, top, test, int(seed), plusargs, check, random_start))
     return runs
 
 
@@ -62,7 +63,7 @@ def passed_in(output, code):
     return code == 0 and bool(checks) and int(checks[-1].group(2)) == 0
 
 
-def run_one(args, filelist, top, test, seed, plusargs, check):
+def run_one(args, filelist, top, test, seed, plusargs, check, random_start):
     bench = os.path.splitext(os.path.basename(filelist))[0]
     name = f"{bench}.{test}.{seed}"
     log = os.path.join(args.out, name + ".log")
@@ -71,6 +72,8 @@ def run_one(args, filelist, top, test, seed, plusargs, check):
         "-f", filelist, args.top_opt, top, args.seed_opt, str(seed),
         f"+TEST={test}", f"+DUMP={dump}",
     ] + plusargs + args.extra
+    if random_start:
+        command += shlex.split(args.random_start.replace("{seed}", str(seed)))
     if args.cache_opt:
         command += [args.cache_opt, os.path.join(args.out, "cache", bench)]
     output, code = run_command(command, args.timeout)
@@ -94,6 +97,8 @@ def main():
     parser.add_argument("--seed-opt", default="--seed")
     parser.add_argument("--top-opt", default="--top")
     parser.add_argument("--cache-opt", default="")
+    parser.add_argument("--random-start", default="",
+                        help="simulator options for a random initial state, {seed} replaced")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -105,6 +110,8 @@ def main():
     runs = read_list(args.list)
     if args.only:
         runs = [r for r in runs if re.search(args.only, f"{r[1]}.{r[2]}")]
+    if any(r[6] for r in runs) and not args.random_start:
+        sys.exit("a run asks for a random start but no --random-start options were given")
     known = read_known(args.known)
 
     results = []
