@@ -234,7 +234,7 @@ package fbk_pkg;
   localparam logic [11:0] REG_CNT_WLAST   = 12'h0B8;
   localparam logic [11:0] REG_CNT_RECORDS = 12'h0BC;
   localparam logic [11:0] REG_PRI_SEQ     = 12'h0C0;
-  localparam logic [11:0] REG_NOISE_BASE  = 12'h100;  // 8 x (sum lo, sum hi, count, spare)
+  localparam logic [11:0] REG_NOISE_BASE  = 12'h100;  // 8 x (NOISE_LO, NOISE_MID, NOISE_HI, NOISE_CNT)
 
   localparam logic [31:0] ID_VALUE = 32'h4642_4b01;
 

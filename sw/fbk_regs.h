@@ -39,6 +39,16 @@
 #define FBK_CNT_WLAST    0x0B8u
 #define FBK_CNT_RECORDS  0x0BCu
 #define FBK_PRI_SEQ      0x0C0u
+#define FBK_NOISE_BASE   0x100u
+
+/* Noise registers of channel c (0 to 7). Reading NOISE_LO captures the other
+   three words of the same channel, so read it first. */
+#define FBK_NOISE_STRIDE  0x010u
+#define FBK_NOISE_LO(c)   (FBK_NOISE_BASE + (c) * FBK_NOISE_STRIDE + 0x0u)
+#define FBK_NOISE_MID(c)  (FBK_NOISE_BASE + (c) * FBK_NOISE_STRIDE + 0x4u)
+#define FBK_NOISE_HI(c)   (FBK_NOISE_BASE + (c) * FBK_NOISE_STRIDE + 0x8u)
+#define FBK_NOISE_CNT(c)  (FBK_NOISE_BASE + (c) * FBK_NOISE_STRIDE + 0xCu)
+#define FBK_NUM_CH        8u
 
 /* Slot registers of slot s (0 or 1) */
 #define FBK_SLOT_STRIDE  0x010u
@@ -134,6 +144,10 @@
 #define FBK_G_MANT_MASK   0x3FFFFu
 #define FBK_G_EXP_SHIFT   18u
 #define FBK_G_EXP_MASK    0x1FFu
+
+/* NOISE_HI holds sum bits 77..64, NOISE_CNT the bins in the sum */
+#define FBK_NOISE_HI_MASK   0x3FFFu
+#define FBK_NOISE_CNT_MASK  0x7FFFu
 
 /* Counters stop at their maximum, PRI_SEQ wraps */
 #define FBK_CNT_MAX       0xFFFFu

@@ -1,8 +1,8 @@
-// APB4 slave with the shadow registers, interrupt registers and event counters.
-// An access is decoded in its setup phase, so PREADY, PRDATA and PSLVERR come
-// from flops and a normal access completes in its first access cycle with no
-// wait state. A CMD write is passed to the scheduler and holds PREADY low until
-// the scheduler reports it done.
+// APB4 slave with the shadow registers, interrupt registers, event counters and
+// noise estimates. An access is decoded in its setup phase, so PREADY, PRDATA
+// and PSLVERR come from flops and a normal access completes in its first access
+// cycle with no wait state. A CMD write is passed to the scheduler and holds
+// PREADY low until the scheduler reports it done.
 `include "fbk_assert.svh"
 
 module fbk_regs
@@ -65,6 +65,12 @@ module fbk_regs
     input logic       swap_done_i,
     input logic       shadow_ready_i,
 
+    // Noise estimates
+    input logic               noise_pub_i,
+    input logic [   CH_W-1:0] noise_chan_i,
+    input logic [NOISE_W-1:0] noise_sum_i,
+    input logic [  IDX_W-1:0] noise_cnt_i,
+
     output logic irq_o
 );
 
@@ -82,6 +88,14 @@ module fbk_regs
   localparam int unsigned CNT_WLAST = 6;
   localparam int unsigned CNT_RECORDS = 7;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
+
+  // Noise registers, four words per channel
+  localparam int unsigned NOISE_HELD_W = NOISE_W - DATA_W;
+  localparam int unsigned NOISE_TOP_W = NOISE_W - 2 * DATA_W;
+  localparam int unsigned NOISE_WORD_LO = 0;
+  localparam int unsigned NOISE_WORD_MID = 1;
+  localparam int unsigned NOISE_WORD_HI = 2;
+  localparam int unsigned NOISE_WORD_CNT = 3;
 
   typedef enum logic [1:0] {
     APB_IDLE   = 2'd0,
@@ -125,6 +139,20 @@ module fbk_regs
   logic                    cmd_one_hot;
   logic                    write_bad;
   logic       [DATA_W-1:0] rd_data;
+  logic                    noise_hit;
+  logic       [  CH_W-1:0] noise_chan;
+  logic       [       1:0] noise_word;
+
+  // Noise window at 0x100 + 16c + 4w, all of it mapped
+  assign noise_hit  = (paddr_i[11:7] == REG_NOISE_BASE[11:7]) && (paddr_i[1:0] == 2'b00);
+  assign noise_chan = paddr_i[6:4];
+  assign noise_word = paddr_i[3:2];
+
+  // Latest estimate and the words captured by the last NOISE_LO read
+  logic [NOISE_W-1:0] noise_sum_q[NUM_CH];
+  logic [IDX_W-1:0] noise_cnt_q[NUM_CH];
+  logic [NOISE_HELD_W-1:0] noise_held_sum_q[NUM_CH];
+  logic [IDX_W-1:0] noise_held_cnt_q[NUM_CH];
 
   // PENABLE is not looked at, so that an access cut by our own reset is still
   // answered and the master does not hang.
@@ -233,7 +261,20 @@ module fbk_regs
       REG_CNT_RECORDS: rd_data[CNT_W-1:0] = cnt_q[CNT_RECORDS];
       REG_PRI_SEQ: rd_data[SEQ_W-1:0] = pri_seq_q;
 
-      default: mapped = 1'b0;
+      default: begin
+        if (!noise_hit) begin
+          mapped = 1'b0;
+        end else begin
+          unique case (noise_word)
+            2'(NOISE_WORD_LO): rd_data = noise_sum_q[noise_chan][DATA_W-1:0];
+            2'(NOISE_WORD_MID): rd_data = noise_held_sum_q[noise_chan][DATA_W-1:0];
+            2'(NOISE_WORD_HI):
+            rd_data[NOISE_TOP_W-1:0] = noise_held_sum_q[noise_chan][NOISE_HELD_W-1:DATA_W];
+            2'(NOISE_WORD_CNT): rd_data[IDX_W-1:0] = noise_held_cnt_q[noise_chan];
+            default: ;
+          endcase
+        end
+      end
     endcase
   end
 
@@ -357,6 +398,7 @@ module fbk_regs
     irq_set[IRQ_COMMIT_REFUSE] = commit_refused_i;
     irq_set[IRQ_SWAP_DONE] = swap_done_i;
     irq_set[IRQ_SHADOW_READY] = shadow_ready_i;
+    irq_set[IRQ_NOISE_READY] = noise_pub_i;
 
     irq_clear = '0;
     if (write_fire && (paddr_i == REG_IRQ_STATUS)) begin
@@ -422,6 +464,35 @@ module fbk_regs
     end
   end
 
+  // Noise estimates. A NOISE_LO read is answered and captures the channel's
+  // other words at the same edge, so the four words always belong to one
+  // estimate, even when a new one lands in that cycle.
+  logic noise_capture;
+
+  assign noise_capture = setup && !pwrite_i && noise_hit && (noise_word == 2'(NOISE_WORD_LO));
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_noise
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        noise_sum_q[c] <= '0;
+        noise_cnt_q[c] <= '0;
+      end else if (noise_pub_i && (noise_chan_i == CH_W'(c))) begin
+        noise_sum_q[c] <= noise_sum_i;
+        noise_cnt_q[c] <= noise_cnt_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        noise_held_sum_q[c] <= '0;
+        noise_held_cnt_q[c] <= '0;
+      end else if (noise_capture && (noise_chan == CH_W'(c))) begin
+        noise_held_sum_q[c] <= noise_sum_q[c][NOISE_W-1:DATA_W];
+        noise_held_cnt_q[c] <= noise_cnt_q[c];
+      end
+    end
+  end
+
   // Outputs
   assign pready_o    = pready_q;
   assign pslverr_o   = pslverr_q;
@@ -446,5 +517,8 @@ module fbk_regs
   `FBK_ASSERT_KNOWN(IrqKnownA, irq_o)
   `FBK_COVER(CmdWaitC, state_q == APB_CMD && !cmd_done_i)
   `FBK_COVER(ClearRaceC, (irq_clear & irq_set) != '0)
+  `FBK_ASSERT_KNOWN(NoisePubKnownA, noise_pub_i)
+  `FBK_ASSERT(NoiseCountA, noise_pub_i |-> noise_cnt_i <= IDX_W'(INV_MAX_N))
+  `FBK_COVER(NoiseCaptureRaceC, noise_capture && noise_pub_i && (noise_chan_i == noise_chan))
 
 endmodule

@@ -48,10 +48,7 @@ module fbk_sched
     input  logic                    tbl_refused_i,
     input  logic                    tbl_wlast_err_i,
     input  logic        [IDX_W-1:0] loaded_len_i   [2],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The gain-table length check is not part of the COMMIT checks yet
     input  logic        [IDX_W-1:0] gain_len_i     [2],
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    wc_start_o,
     output logic                    wc_abort_o,
     output wavecfg_t                wc_cfg_o,
@@ -61,6 +58,12 @@ module fbk_sched
     // Only E_u and g are shown in registers, the rest goes to the multiplier
     input  slot_info_t              slot_info_i    [2],
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Noise estimates from egress
+    input logic               noise_pub_i,
+    input logic [   CH_W-1:0] noise_chan_i,
+    input logic [NOISE_W-1:0] noise_sum_i,
+    input logic [  IDX_W-1:0] noise_cnt_i,
 
     output logic irq_o
 );
@@ -193,6 +196,10 @@ module fbk_sched
       .commit_refused_i(commit_refused),
       .swap_done_i     (swap_done),
       .shadow_ready_i  (shadow_ready),
+      .noise_pub_i     (noise_pub_i),
+      .noise_chan_i    (noise_chan_i),
+      .noise_sum_i     (noise_sum_i),
+      .noise_cnt_i     (noise_cnt_i),
       .irq_o           (irq_o)
   );
 
@@ -203,21 +210,27 @@ module fbk_sched
   logic check_start;
   logic check_done;
   cause_e check_cause;
+  logic check_gain_short;
+  logic [IDX_W-1:0] check_gain_len;
 
   assign is_abort = cmd[CMD_ABORT];
-  assign is_wave  = cmd[CMD_WAVE_COMMIT];
+  assign is_wave = cmd[CMD_WAVE_COMMIT];
 
-  // A register commit is checked with the sizes of the active slot
+  // A register commit is checked with the sizes and gain table of the active
+  // slot, which keeps its loaded lengths until it is FREE again
   assign check_wc = is_wave ? sh_wc : act_wc_q;
+  assign check_gain_len = is_wave ? gain_len_i[shadow_q] : gain_len_i[act_slot_q];
 
   fbk_commit_check u_check (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(check_start),
-      .rs_i   (sh_rs),
-      .wc_i   (check_wc),
-      .done_o (check_done),
-      .cause_o(check_cause)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (check_start),
+      .rs_i        (sh_rs),
+      .wc_i        (check_wc),
+      .gain_len_i  (check_gain_len),
+      .done_o      (check_done),
+      .cause_o     (check_cause),
+      .gain_short_o(check_gain_short)
   );
 
   // Commit sequencing
@@ -267,10 +280,10 @@ module fbk_sched
     endcase
   end
 
-  // Engine state first, then the limit checks, then the replica length. The
-  // state is sampled with the check result and acted on a cycle later. In
-  // between a slot can only move towards FREE, which cannot turn a refusal
-  // into a wrong acceptance.
+  // Engine state first, then the limit checks, the replica length and the gain
+  // table length. The state is sampled with the check result and acted on a
+  // cycle later. In between a slot can only move towards FREE, which cannot
+  // turn a refusal into a wrong acceptance.
   always_comb begin
     if (pend_at_start_q || pend_q) begin
       final_cause_d = CAUSE_PENDING;
@@ -282,6 +295,8 @@ module fbk_sched
       final_cause_d = check_cause;
     end else if (is_wave && !loaded) begin
       final_cause_d = CAUSE_NOT_LOADED;
+    end else if (check_gain_short) begin
+      final_cause_d = CAUSE_GAIN_LEN;
     end else begin
       final_cause_d = CAUSE_NONE;
     end
