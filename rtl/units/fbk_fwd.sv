@@ -1,7 +1,8 @@
 // Forward transform of 256 to 4,096 points on a 12-stage radix-2² SDF
 // pipeline. A record is taken when a spectrum buffer is free, and its
-// spectrum lands in that buffer in natural order while the record statistics
-// are formed from the landing bins and the slot's folded tables. Every record
+// spectrum lands in that buffer in natural order. A complex record's
+// statistics are formed from the landing bins, while a real record is split in
+// place after landing and its statistics come from the split. Every record
 // sees the same latency, so records of different sizes follow each other
 // without draining the pipeline.
 module fbk_fwd
@@ -33,6 +34,7 @@ module fbk_fwd
   `include "fbk_assert.svh"
 
   localparam int unsigned POS_W = FWD_MAX_LOG2 + 1;
+  localparam int unsigned ROW_W = FWD_MAX_LOG2 - 1;
 
   logic                        buf_ready;
   logic                        claim;
@@ -53,8 +55,34 @@ module fbk_fwd
   logic                        land_sof_q;
   logic                        land_eof_q;
   logic     [FWD_MAX_LOG2-1:0] land_addr_q;
+  logic                        land_high_q;
+  logic     [       ROW_W-1:0] land_row_q;
+  logic     [      LOG2_W-1:0] land_n_log2_q;
   cpx_fwd_t                    land_data_q;
+  logic                        land_buf;
   logic                        land_slot;
+  logic                        land_real;
+  logic                        land_stats;
+  logic                        complex_ahead;
+  logic                        pass_en;
+  logic                        pass_we;
+  logic                        pass_buf;
+  logic     [       ROW_W-1:0] pass_row_lo;
+  logic     [       ROW_W-1:0] pass_row_hi;
+  cpx_fwd_t                    pass_wdata_lo;
+  cpx_fwd_t                    pass_wdata_hi;
+  cpx_fwd_t                    pass_rdata_lo;
+  cpx_fwd_t                    pass_rdata_hi;
+  logic                        bin_valid;
+  logic                        bin_sof;
+  logic                        bin_eof;
+  logic                        bin_buf;
+  logic                        bin_slot;
+  logic     [FWD_MAX_LOG2-1:0] bin_addr;
+  cpx_fwd_t                    bin_data;
+  logic                        stats_valid;
+  logic                        stats_eof;
+  logic                        stats_buf_q;
   logic                        stats_done;
   stats_t                      stats;
 
@@ -108,70 +136,133 @@ module fbk_fwd
       .out_data_o  (pipe_data)
   );
 
-  // Bin index of the landing word
+  // Bin index of the landing word, and its bank and row in the buffer
+  logic [POS_W-1:0] half_pos;
+
   assign pos = pipe_sof ? '0 : count_q;
   assign last_pos = (POS_W'(1) << pipe_n_log2) - 1'b1;
+  assign half_pos = POS_W'(1) << (pipe_n_log2 - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q      <= '0;
-      land_valid_q <= 1'b0;
-      land_sof_q   <= 1'b0;
-      land_eof_q   <= 1'b0;
-      land_addr_q  <= '0;
+      count_q       <= '0;
+      land_valid_q  <= 1'b0;
+      land_sof_q    <= 1'b0;
+      land_eof_q    <= 1'b0;
+      land_addr_q   <= '0;
+      land_high_q   <= 1'b0;
+      land_row_q    <= '0;
+      land_n_log2_q <= '0;
     end else begin
       if (pipe_valid) count_q <= pos + 1'b1;
-      land_valid_q <= pipe_valid;
-      land_sof_q   <= pipe_sof;
-      land_eof_q   <= pipe_valid && (pos == last_pos);
-      land_addr_q  <= FWD_MAX_LOG2'(pos);
+      land_valid_q  <= pipe_valid;
+      land_sof_q    <= pipe_sof;
+      land_eof_q    <= pipe_valid && (pos == last_pos);
+      land_addr_q   <= FWD_MAX_LOG2'(pos);
+      land_high_q   <= |(pos & half_pos);
+      land_row_q    <= ROW_W'(pos & ~half_pos);
+      land_n_log2_q <= pipe_n_log2;
     end
   end
 
-  // Buffer write path. Real mode's split pass goes in front of this register.
   always_ff @(posedge clk_i) begin
     land_data_q <= pipe_data;
   end
 
-  // Folded table of the record's slot, read as each bin lands
-  assign fold_rd_en_o   = land_valid_q;
-  assign fold_rd_slot_o = land_slot;
-  assign fold_rd_addr_o = land_addr_q;
+  // Real-input split
+  fbk_fwd_split u_split (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (land_valid_q && land_eof_q && land_real),
+      .req_buf_i     (land_buf),
+      .req_n_log2_i  (land_n_log2_q),
+      .req_slot_i    (land_slot),
+      .hold_i        (complex_ahead),
+      .ram_en_o      (pass_en),
+      .ram_we_o      (pass_we),
+      .ram_buf_o     (pass_buf),
+      .ram_row_lo_o  (pass_row_lo),
+      .ram_row_hi_o  (pass_row_hi),
+      .ram_wdata_lo_o(pass_wdata_lo),
+      .ram_wdata_hi_o(pass_wdata_hi),
+      .ram_rdata_lo_i(pass_rdata_lo),
+      .ram_rdata_hi_i(pass_rdata_hi),
+      .bin_valid_o   (bin_valid),
+      .bin_sof_o     (bin_sof),
+      .bin_eof_o     (bin_eof),
+      .bin_buf_o     (bin_buf),
+      .bin_slot_o    (bin_slot),
+      .bin_addr_o    (bin_addr),
+      .bin_data_o    (bin_data)
+  );
+
+  // Statistics from the landing bins of a complex record or from the split
+  // of a real one, with the folded table of the record's slot
+  assign land_stats = land_valid_q && !land_real;
+  assign stats_valid = land_stats || bin_valid;
+  assign stats_eof = bin_valid ? bin_eof : land_eof_q;
+
+  assign fold_rd_en_o = stats_valid;
+  assign fold_rd_slot_o = bin_valid ? bin_slot : land_slot;
+  assign fold_rd_addr_o = bin_valid ? bin_addr : land_addr_q;
 
   fbk_fwd_stats u_stats (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .in_valid_i(land_valid_q),
-      .in_sof_i  (land_sof_q),
-      .in_eof_i  (land_eof_q),
-      .in_data_i (land_data_q),
+      .in_valid_i(stats_valid),
+      .in_sof_i  (bin_valid ? bin_sof : land_sof_q),
+      .in_eof_i  (stats_eof),
+      .in_data_i (bin_valid ? bin_data : land_data_q),
       .fold_i    (fold_rd_data_i),
       .done_o    (stats_done),
       .stats_o   (stats)
   );
 
+  // Buffer of the record whose statistics are in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_buf_q <= 1'b0;
+    end else if (stats_valid && stats_eof) begin
+      stats_buf_q <= bin_valid ? bin_buf : land_buf;
+    end
+  end
+
   fbk_spec_buf u_buf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ready_o       (buf_ready),
-      .claim_i       (claim),
-      .claim_desc_i  (rd_desc_i),
-      .wr_en_i       (land_valid_q),
-      .wr_last_i     (land_eof_q),
-      .wr_addr_i     (land_addr_q),
-      .wr_data_i     (land_data_q),
-      .land_slot_o   (land_slot),
-      .stats_valid_i (stats_done),
-      .stats_i       (stats),
-      .spec_valid_o  (spec_valid_o),
-      .spec_desc_o   (spec_desc_o),
-      .spec_stats_o  (spec_stats_o),
-      .spec_take_i   (spec_take_i),
-      .spec_done_i   (spec_done_i),
-      .spec_rd_en_i  (spec_rd_en_i),
-      .spec_rd_addr_i(spec_rd_addr_i),
-      .spec_rd_data_o(spec_rd_data_o),
-      .idle_o        (idle_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_o        (buf_ready),
+      .claim_i        (claim),
+      .claim_desc_i   (rd_desc_i),
+      .wr_en_i        (land_valid_q),
+      .wr_last_i      (land_eof_q),
+      .wr_high_i      (land_high_q),
+      .wr_row_i       (land_row_q),
+      .wr_data_i      (land_data_q),
+      .land_buf_o     (land_buf),
+      .land_slot_o    (land_slot),
+      .land_real_o    (land_real),
+      .complex_ahead_o(complex_ahead),
+      .pass_en_i      (pass_en),
+      .pass_we_i      (pass_we),
+      .pass_buf_i     (pass_buf),
+      .pass_row_lo_i  (pass_row_lo),
+      .pass_row_hi_i  (pass_row_hi),
+      .pass_wdata_lo_i(pass_wdata_lo),
+      .pass_wdata_hi_i(pass_wdata_hi),
+      .pass_rdata_lo_o(pass_rdata_lo),
+      .pass_rdata_hi_o(pass_rdata_hi),
+      .stats_valid_i  (stats_done),
+      .stats_buf_i    (stats_buf_q),
+      .stats_i        (stats),
+      .spec_valid_o   (spec_valid_o),
+      .spec_desc_o    (spec_desc_o),
+      .spec_stats_o   (spec_stats_o),
+      .spec_take_i    (spec_take_i),
+      .spec_done_i    (spec_done_i),
+      .spec_rd_en_i   (spec_rd_en_i),
+      .spec_rd_addr_i (spec_rd_addr_i),
+      .spec_rd_data_o (spec_rd_data_o),
+      .idle_o         (idle_o)
   );
 
   // Record framing at the input: a size in range, then exactly 2^n words
@@ -198,6 +289,11 @@ module fbk_fwd
   // Landing framing
   `FBK_ASSERT(a_land_sof_first, land_valid_q && land_sof_q |-> land_addr_q == '0)
   `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0)
+
+  // A split pass never feeds the statistics while a complex record lands
+  `FBK_ASSERT(a_one_stats_source, !(land_stats && bin_valid))
+  `FBK_ASSERT(a_stats_record_apart, stats_valid && stats_eof |=> !(stats_valid && stats_eof) [* 9])
+  `FBK_COVER(c_real_after_complex, land_valid_q && land_sof_q && land_real && !$past(land_real))
 
   // Known values
   `FBK_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i)

@@ -4,5 +4,6 @@ rtl/units/fbk_sdf_twiddle.sv
 rtl/units/fbk_sdf_pipe.sv
 rtl/units/fbk_fwd_stats.sv
 rtl/units/fbk_spec_buf.sv
+rtl/units/fbk_fwd_split.sv
 rtl/units/fbk_fwd.sv
 rtl/units/fbk_inv.sv
