@@ -43,11 +43,25 @@ Spectrum hand-over, forward to multiplier
 
 ``spec_valid`` is high while the oldest full spectrum buffer waits, with its
 descriptor and statistics. The multiplier pulses ``spec_take`` when it starts
-the frame (``spec_valid`` then shows the next buffer, if any) and pulses
-``spec_done`` when its last read of that buffer has been issued. Buffers are
-taken and released in order, so no buffer index crosses the interface; the
-read port selects the oldest taken buffer. ``idle_o`` of the forward transform
-is high when its pipeline is empty and no buffer is full or taken.
+planning the frame (``spec_valid`` then shows the next buffer, if any), so up
+to two buffers can be taken at once, and pulses ``spec_done`` when its last
+read of a buffer has been issued. Buffers are taken and released in order, so
+no buffer index crosses the interface, and the read port selects the oldest
+taken buffer that is not done. ``idle_o`` of the forward transform is high
+when its pipeline is empty and no buffer is full or taken.
+
+The forward transform has a fixed latency: bin k of a record is written
+4,144 + k cycles after ``rd_sof``, and ``spec_valid`` rises N_fft + 4,153
+cycles after it in complex mode. A buffer is claimed when its record starts,
+because the forward pipeline cannot stall. Each buffer is two banks of
+2,048 words, bins below N_fft/2 in one and the rest in the other, so that the
+split pass reads bins k and N_fft − k in one cycle. In real mode the buffer is
+full only after the split pass, which reads a pair every second cycle and
+writes both results back nine cycles later. The split waits while a complex
+record is claimed but has not landed, because both would use the one
+statistics accumulator. This is safe only while the landing latency (4,144)
+exceeds the longest split pass (4,106 cycles from its start to its last bin),
+which an assertion checks.
 
 Inverse input and output
 ------------------------
@@ -57,8 +71,10 @@ A frame enters the inverse as 2^n' words on consecutive ``adv`` cycles, with
 presents bubbles (valid low). The inverse has a fixed latency in ``adv``
 cycles, the same for every size, and presents each frame's words in natural
 order with ``out_sof``, ``out_eof`` and ``out_frame`` (held for the whole
-frame). Frames with ``frame.wave`` set belong to the waveform unit, the others
-to egress.
+frame and changing only on ``adv`` cycles). The latency is 16,441 ``adv``
+cycles from a frame's first word in to its first word out, for every size.
+Frames with ``frame.wave`` set belong to the waveform unit, the others to
+egress.
 
 For a channel frame, ``frame.exp`` is the record exponent E. For the waveform
 frame it is k_w, the number of shifting stages.
@@ -66,12 +82,16 @@ frame it is k_w, the number of shifting stages.
 Waveform frame
 --------------
 
-The waveform unit raises ``wf_req`` with the slot and the bounds PB_w and SB_w
-once its pre-pass is done. The multiplier starts the frame under the rule of
-the specification, reads the time samples through the replica port and pulses
-``wf_start`` in the cycle the first word enters the inverse. The waveform unit
+The waveform unit publishes the slot's sizes in ``slot_info`` the cycle after
+``wc_start`` and raises ``wf_req`` with the slot and the bounds PB_w and SB_w
+once its pre-pass is done (it also clears the replica words from L_u up to
+U·N_fft, so the frame reads zeros there). The multiplier starts the frame
+under the rule of the specification, reads the time samples through the
+replica port and pulses ``wf_start`` when it commits to the frame, about 14
+``adv`` cycles before the first word enters the inverse. The waveform unit
 drops ``wf_req`` on ``wf_start``. ABORT before ``wf_start`` drops ``wf_req``
-at once.
+at once, and after it the frame runs with its write-back suppressed. The
+2·PRI_CYCLES wait is counted in ``adv`` cycles.
 
 Scheduler, ingress and waveform unit
 ------------------------------------
