@@ -21,9 +21,11 @@ The ingress framer, the record reader and the forward transform never stall.
 RAM read ports between units
 ----------------------------
 
-The spectrum buffer (forward transform), the replica RAM and the folded tables
-(waveform unit) are read by other units through ports with an enable, an
-address and, where needed, a slot or buffer select. Read data appears exactly
+The spectrum buffer (forward transform), the replica RAM, the folded tables
+and the gain tables (waveform unit) are read by other units through ports
+with an enable, an address and, where needed, a slot or buffer select. Egress
+issues its gain read together with taking a word from the inverse, so only on
+``adv`` cycles. Read data appears exactly
 one cycle after the enable and holds until the next enable. The provider
 registers its select with the enable, so the path from RAM output to the
 reader's register is one mux level.

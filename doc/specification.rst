@@ -331,8 +331,8 @@ Noise estimator
 For every record, egress sums ``I² + Q²`` of the emitted output words (after
 saturation) whose bin index i lies in the record's noise gate,
 gate_start <= i < gate_start + gate_len, and counts them. The sum is exact in
-78 bits, enough for 16,384 bins at full scale. When the record's last bin
-leaves, the sum and count are published in the channel's noise registers and
+78 bits, enough for 16,384 bins at full scale. When the record's last bin has
+entered the output FIFO, the sum and count are published in the channel's noise registers and
 NOISE_READY is raised. A record whose gate holds no emitted bin publishes a
 sum and count of zero. Bins leave in increasing i, TLAST marks the last bin of a
 record, and records leave in acceptance order, by PRI and then by channel.

@@ -1,29 +1,39 @@
 // Egress: takes every word of the inverse output, keeps the bins of channel
-// frames that fall in the record's range window, aligns them to 32-bit I and Q
-// with saturation and queues them for the output stream. The pipeline behind
-// the input register never stalls, so adv drops early enough that the FIFO
-// can absorb every word still in flight.
+// frames that fall in the record's range window, applies the blind-range gain
+// and aligns them to 32-bit I and Q with saturation, then queues them for the
+// output stream and the noise estimator. The gain read is issued with the take,
+// so its data arrives with the word in the input register. The pipeline behind
+// that register never stalls, so adv drops early enough that the FIFO can
+// absorb every word still in flight.
 module fbk_egress
   import fbk_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    output logic              adv_o,
-    input  logic              in_valid_i,
-    input  logic              in_sof_i,
-    input  logic              in_eof_i,
-    input  cpx_inv_t          in_data_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    output logic                         adv_o,
+    input  logic                         in_valid_i,
+    input  logic                         in_sof_i,
+    input  logic                         in_eof_i,
+    input  cpx_inv_t                     in_data_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the header also carries fields for other units
-    input  inv_frame_t        in_frame_i,
+    input  inv_frame_t                   in_frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [63:0] m_axis_tdata_o,
-    output logic       [19:0] m_axis_tuser_o,
-    output logic              m_axis_tlast_o,
-    output logic              m_axis_tvalid_o,
-    input  logic              m_axis_tready_i,
-    output logic              rec_done_o,
-    output logic              rec_done_slot_o,
-    output logic              sat_evt_o
+    output logic       [           63:0] m_axis_tdata_o,
+    output logic       [           19:0] m_axis_tuser_o,
+    output logic                         m_axis_tlast_o,
+    output logic                         m_axis_tvalid_o,
+    input  logic                         m_axis_tready_i,
+    output logic                         gain_rd_en_o,
+    output logic                         gain_rd_slot_o,
+    output logic       [GAIN_ADDR_W-1:0] gain_rd_addr_o,
+    input  logic       [     GAIN_W-1:0] gain_rd_data_i,
+    output logic                         noise_pub_o,
+    output logic       [       CH_W-1:0] noise_chan_o,
+    output logic       [    NOISE_W-1:0] noise_sum_o,
+    output logic       [      IDX_W-1:0] noise_cnt_o,
+    output logic                         rec_done_o,
+    output logic                         rec_done_slot_o,
+    output logic                         sat_evt_o
 );
 
   `include "fbk_assert.svh"
@@ -32,19 +42,10 @@ module fbk_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BOUND_W = IDX_W + 1;
 
-  // Alignment computes (O << 33) >>> k with k = 24 - E, which is O * 2^(E+8)
-  // with one extra bit below the point for rounding. Outside 0 <= k <= 60 the
-  // result no longer changes, so k is clamped to that range.
-  localparam int unsigned PRE_SHIFT = OUT_W + 1;
-  localparam int unsigned WIDE_W = INV_W + PRE_SHIFT;
-  localparam int unsigned ROUND_W = WIDE_W - 1;
-  localparam int unsigned SHIFT_W = $clog2(WIDE_W);
-  localparam int SHIFT_BIAS = OUT_W - OUT_FRAC;
-  localparam int SHIFT_MAX = WIDE_W - 1;
-
-  // Stages from the input register to the FIFO push: input, window and four
-  // alignment stages
-  localparam int unsigned PIPE_STAGES = 6;
+  // Stages from the input register to the FIFO push: input, then three
+  // multiply and four alignment stages in the gain stage
+  localparam int unsigned GAIN_STAGES = 7;
+  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 1;
   // Words that can still be pushed after a cycle that sees the FIFO level: the
   // pipeline contents, the word taken in that cycle and the one taken while
   // the lowered adv is still on its way
@@ -54,6 +55,7 @@ module fbk_egress
     logic             emit;
     logic             last;
     logic             eof;
+    logic             gate;
     logic             slot;
     logic [SEQ_W-1:0] seq;
     logic [CH_W-1:0]  chan;
@@ -72,6 +74,8 @@ module fbk_egress
   logic take;
   logic [IDX_W-1:0] bin_count_q;
   logic [IDX_W-1:0] bin;
+  logic [BOUND_W-1:0] blind_len;
+  logic use_gain;
 
   // Input register
   logic in_valid_q;
@@ -86,29 +90,22 @@ module fbk_egress
   logic [REC_W-2:0] in_m_q;
   logic in_zmf_q;
   logic [1:0] in_u_log2_q;
+  logic [IDX_W-1:0] in_gate_start_q;
+  logic [IDX_W-1:0] in_gate_len_q;
+  logic in_gain_q;
 
-  // Window stage
+  // Window
   logic [BOUND_W-1:0] win_lo;
   logic [BOUND_W-1:0] win_hi;
-  logic win_valid_q;
-  tag_t win_tag_q;
-  cpx_inv_t win_data_q;
-  exp_t win_exp_q;
+  logic [BOUND_W-1:0] gate_end;
+  tag_t win_tag;
 
-  // Alignment stages
-  logic signed [EXP_W+1:0] shift_raw;
-  logic [SHIFT_W-1:0] shift;
-  logic coarse_valid_q;
-  tag_t coarse_tag_q;
-  logic [2:0] fine_shift_q;
-  logic fine_valid_q;
-  tag_t fine_tag_q;
-  logic round_valid_q;
-  tag_t round_tag_q;
-  logic sat_valid_q;
-  tag_t sat_tag_q;
-  logic [1:0] sat_part;
-  logic [OUT_W-1:0] sat_word[2];
+  // Gain and alignment
+  logic scaled_valid;
+  tag_t scaled_tag;
+  logic [OUT_W-1:0] scaled_i;
+  logic [OUT_W-1:0] scaled_q;
+  logic scaled_sat;
 
   // Output queue
   beat_t push_beat;
@@ -146,97 +143,53 @@ module fbk_egress
       in_m_q <= in_frame_i.desc.rs.m;
       in_zmf_q <= in_frame_i.desc.rs.zmf;
       in_u_log2_q <= in_frame_i.desc.wc.u_log2;
+      in_gate_start_q <= in_frame_i.desc.rs.gate_start;
+      in_gate_len_q <= in_frame_i.desc.rs.gate_len;
+      in_gain_q <= use_gain;
     end
   end
 
-  // Range window
+  // Gain read, one cycle ahead of the word
+  assign blind_len = BOUND_W'(in_frame_i.desc.rs.m) << in_frame_i.desc.wc.u_log2;
+  assign use_gain = in_frame_i.desc.rs.zmf && (BOUND_W'(bin) < blind_len);
+  assign gain_rd_en_o = take && use_gain;
+  assign gain_rd_slot_o = in_frame_i.desc.slot;
+  assign gain_rd_addr_o = bin[GAIN_ADDR_W-1:0];
+
+  // Range window and noise gate
   assign win_hi = BOUND_W'(in_n_rec_q) << in_u_log2_q;
   assign win_lo = in_zmf_q ? '0 : BOUND_W'(in_m_q) << in_u_log2_q;
+  assign gate_end = BOUND_W'(in_gate_start_q) + BOUND_W'(in_gate_len_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) win_valid_q <= 1'b0;
-    else win_valid_q <= in_valid_q;
-  end
+  assign win_tag = '{
+          emit: (BOUND_W'(in_bin_q) >= win_lo) && (BOUND_W'(in_bin_q) < win_hi),
+          last: BOUND_W'(in_bin_q) == win_hi - 1'b1,
+          eof: in_eof_q,
+          gate: (in_bin_q >= in_gate_start_q) && (BOUND_W'(in_bin_q) < gate_end),
+          slot: in_slot_q,
+          seq: in_seq_q,
+          chan: in_chan_q
+      };
 
-  always_ff @(posedge clk_i) begin
-    if (in_valid_q) begin
-      win_tag_q.emit <= (BOUND_W'(in_bin_q) >= win_lo) && (BOUND_W'(in_bin_q) < win_hi);
-      win_tag_q.last <= (BOUND_W'(in_bin_q) == win_hi - 1'b1);
-      win_tag_q.eof  <= in_eof_q;
-      win_tag_q.slot <= in_slot_q;
-      win_tag_q.seq  <= in_seq_q;
-      win_tag_q.chan <= in_chan_q;
-      win_data_q     <= in_data_q;
-      win_exp_q      <= in_exp_q;
-    end
-  end
-
-  // Alignment shift amount
-  assign shift_raw = (EXP_W + 2)'(SHIFT_BIAS) - (EXP_W + 2)'(win_exp_q);
-
-  always_comb begin
-    if (shift_raw < 0) shift = '0;
-    else if (int'(shift_raw) > SHIFT_MAX) shift = SHIFT_W'(SHIFT_MAX);
-    else shift = SHIFT_W'($unsigned(shift_raw));
-  end
-
-  // Alignment valid and tags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coarse_valid_q <= 1'b0;
-      fine_valid_q   <= 1'b0;
-      round_valid_q  <= 1'b0;
-      sat_valid_q    <= 1'b0;
-    end else begin
-      coarse_valid_q <= win_valid_q;
-      fine_valid_q   <= coarse_valid_q;
-      round_valid_q  <= fine_valid_q;
-      sat_valid_q    <= round_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (win_valid_q) begin
-      coarse_tag_q <= win_tag_q;
-      fine_shift_q <= shift[2:0];
-    end
-    if (coarse_valid_q) fine_tag_q <= coarse_tag_q;
-    if (fine_valid_q) round_tag_q <= fine_tag_q;
-    if (round_valid_q) sat_tag_q <= round_tag_q;
-  end
-
-  // Alignment datapath, per component
-  for (genvar part = 0; part < 2; part++) begin : g_part
-    logic signed [INV_W-1:0] word;
-    logic signed [WIDE_W-1:0] wide;
-    logic signed [WIDE_W-1:0] coarse_q;
-    logic signed [WIDE_W-1:0] fine_q;
-    logic signed [WIDE_W-1:0] half_up;
-    logic signed [ROUND_W-1:0] round_q;
-    logic fits;
-    logic sat_q;
-    logic [OUT_W-1:0] out_q;
-
-    assign word = (part == 0) ? win_data_q.re : win_data_q.im;
-    assign wide = $signed({word, PRE_SHIFT'(0)});
-    assign half_up = fine_q + $signed(WIDE_W'(1));
-    assign fits = (round_q[ROUND_W-1:OUT_W-1] == '0) || (round_q[ROUND_W-1:OUT_W-1] == '1);
-
-    always_ff @(posedge clk_i) begin
-      if (win_valid_q) coarse_q <= wide >>> {shift[SHIFT_W-1:3], 3'b000};
-      if (coarse_valid_q) fine_q <= coarse_q >>> fine_shift_q;
-      if (fine_valid_q) round_q <= ROUND_W'(half_up >>> 1);
-      if (round_valid_q) begin
-        sat_q <= !fits;
-        if (fits) out_q <= round_q[OUT_W-1:0];
-        else if (round_q[ROUND_W-1]) out_q <= {1'b1, {(OUT_W - 1) {1'b0}}};
-        else out_q <= {1'b0, {(OUT_W - 1) {1'b1}}};
-      end
-    end
-
-    assign sat_part[part] = sat_q;
-    assign sat_word[part] = out_q;
-  end
+  // Gain and alignment
+  fbk_egress_gain #(
+      .TAG_W  ($bits(tag_t)),
+      .LATENCY(GAIN_STAGES)
+  ) u_gain (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (in_valid_q),
+      .tag_i    (win_tag),
+      .data_i   (in_data_q),
+      .exp_i    (in_exp_q),
+      .gain_en_i(in_gain_q),
+      .gain_i   (gain_rd_data_i),
+      .valid_o  (scaled_valid),
+      .tag_o    (scaled_tag),
+      .i_o      (scaled_i),
+      .q_o      (scaled_q),
+      .sat_o    (scaled_sat)
+  );
 
   // Events
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,22 +198,38 @@ module fbk_egress
       rec_done_slot_o <= 1'b0;
       sat_evt_o       <= 1'b0;
     end else begin
-      rec_done_o      <= sat_valid_q && sat_tag_q.eof;
-      rec_done_slot_o <= sat_tag_q.slot;
+      rec_done_o      <= scaled_valid && scaled_tag.eof;
+      rec_done_slot_o <= scaled_tag.slot;
       sat_evt_o       <= push && push_beat.sat;
     end
   end
 
   // Output FIFO and stream
-  assign push = sat_valid_q && sat_tag_q.emit;
+  assign push = scaled_valid && scaled_tag.emit;
   assign push_beat = '{
-          last: sat_tag_q.last,
-          sat: |sat_part,
-          seq: sat_tag_q.seq,
-          chan: sat_tag_q.chan,
-          q: sat_word[1],
-          i: sat_word[0]
+          last: scaled_tag.last,
+          sat: scaled_sat,
+          seq: scaled_tag.seq,
+          chan: scaled_tag.chan,
+          q: scaled_q,
+          i: scaled_i
       };
+
+  // Noise estimate of the emitted words
+  fbk_noise_est u_noise (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (push),
+      .gate_i      (scaled_tag.gate),
+      .last_i      (scaled_tag.last),
+      .chan_i      (scaled_tag.chan),
+      .i_i         (scaled_i),
+      .q_i         (scaled_q),
+      .noise_pub_o (noise_pub_o),
+      .noise_chan_o(noise_chan_o),
+      .noise_sum_o (noise_sum_o),
+      .noise_cnt_o (noise_cnt_o)
+  );
 
   fbk_fifo #(
       .WIDTH($bits(beat_t)),
@@ -304,8 +273,13 @@ module fbk_egress
   `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2))
   `FBK_ASSERT(a_window_order, in_valid_q |-> win_lo < win_hi)
   `FBK_ASSERT(a_rec_done_pulse, rec_done_o |=> !rec_done_o)
+  `FBK_ASSERT_KNOWN(a_gain_rd_known, gain_rd_en_o)
+  `FBK_ASSERT(a_gain_rd_in_table, gain_rd_en_o |-> 32'(bin) < GAIN_MAX_N)
+  `FBK_ASSERT(a_last_emitted, scaled_valid && scaled_tag.last |-> scaled_tag.emit)
   `FBK_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i)
   `FBK_COVER(c_stall, !adv_q && in_valid_i)
   `FBK_COVER(c_saturation, sat_evt_o)
+  `FBK_COVER(c_gain_read, gain_rd_en_o)
+  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q))
 
 endmodule

@@ -49,6 +49,11 @@ module fbk_wave
     input  logic                           fold_rd_slot_i,
     input  logic        [FWD_MAX_LOG2-1:0] fold_rd_addr_i,
     output fold_t                          fold_rd_data_o,
+    // Gain table read
+    input  logic                           gain_rd_en_i,
+    input  logic                           gain_rd_slot_i,
+    input  logic        [ GAIN_ADDR_W-1:0] gain_rd_addr_i,
+    output logic        [      GAIN_W-1:0] gain_rd_data_o,
     // Replica read and waveform frame
     input  logic                           rep_rd_en_i,
     input  logic                           rep_rd_slot_i,
@@ -416,8 +421,10 @@ module fbk_wave
   cpx_inv_t pass_wdata;
   cpx_inv_t rep_rdata[2];
   fold_t fold_rdata[2];
+  logic [GAIN_W-1:0] gain_rdata[2];
   logic rep_sel_q;
   logic fold_sel_q;
+  logic gain_sel_q;
 
   always_comb begin
     pass_en = pre_ram_en || wb_we || post_ram_en;
@@ -452,8 +459,11 @@ module fbk_wave
         .rep_rd_addr_i (rep_rd_addr_i),
         .fold_rd_en_i  (fold_rd_en_i && (fold_rd_slot_i == 1'(s))),
         .fold_rd_addr_i(fold_rd_addr_i),
+        .gain_rd_en_i  (gain_rd_en_i && (gain_rd_slot_i == 1'(s))),
+        .gain_rd_addr_i(gain_rd_addr_i),
         .rep_rdata_o   (rep_rdata[s]),
-        .fold_rdata_o  (fold_rdata[s])
+        .fold_rdata_o  (fold_rdata[s]),
+        .gain_rdata_o  (gain_rdata[s])
     );
   end
 
@@ -462,14 +472,17 @@ module fbk_wave
     if (!rst_ni) begin
       rep_sel_q  <= 1'b0;
       fold_sel_q <= 1'b0;
+      gain_sel_q <= 1'b0;
     end else begin
       if (rep_rd_en_i) rep_sel_q <= rep_rd_slot_i;
       if (fold_rd_en_i) fold_sel_q <= fold_rd_slot_i;
+      if (gain_rd_en_i) gain_sel_q <= gain_rd_slot_i;
     end
   end
 
   assign rep_rd_data_o = rep_rdata[rep_sel_q];
   assign fold_rd_data_o = fold_rdata[fold_sel_q];
+  assign gain_rd_data_o = gain_rdata[gain_sel_q];
   assign pass_rdata = rep_rdata[slot_q];
 
   // Assertions
@@ -484,6 +497,8 @@ module fbk_wave
   `FBK_ASSERT(a_wb_in_range, wb_fire |-> wb_addr < size_q)
   `FBK_ASSERT(a_pass_single, $onehot0({pre_ram_en, wb_we, post_ram_en}))
   `FBK_ASSERT(a_pass_computing, pass_en |-> slot_state_i[slot_q] == SLOT_COMPUTING)
+  `FBK_ASSERT(a_gain_read_no_write,
+              gain_rd_en_i |-> !(tbl_wr_en && tbl_wr_gain && tbl_wr_slot == gain_rd_slot_i))
   `FBK_ASSERT(a_result_cause,
               wc_done_o |-> wc_result_o inside {CAUSE_NONE, CAUSE_ZERO_ENERGY, CAUSE_ABORTED})
 

@@ -26,13 +26,14 @@ module fbk_wave_slot
     input  logic        [INV_MAX_LOG2-1:0] rep_rd_addr_i,
     input  logic                           fold_rd_en_i,
     input  logic        [FWD_MAX_LOG2-1:0] fold_rd_addr_i,
+    input  logic                           gain_rd_en_i,
+    input  logic        [ GAIN_ADDR_W-1:0] gain_rd_addr_i,
     output cpx_inv_t                       rep_rdata_o,
-    output fold_t                          fold_rdata_o
+    output fold_t                          fold_rdata_o,
+    output logic        [      GAIN_W-1:0] gain_rdata_o
 );
 
   `include "fbk_assert.svh"
-
-  localparam int unsigned GAIN_ADDR_W = $clog2(GAIN_MAX_N);
 
   // Replica and spectrum
   logic tbl_rep;
@@ -75,22 +76,21 @@ module fbk_wave_slot
       .rdata_o(rep_rdata_o)
   );
 
-  // Gain table. Nothing reads it back yet because egress has no gain read
-  // port in this build.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [GAIN_W-1:0] gain_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Gain table
+  logic tbl_gain;
+
+  assign tbl_gain = tbl_en_i && tbl_gain_i;
 
   fbk_ram_1p #(
       .DEPTH(GAIN_MAX_N),
       .WIDTH(GAIN_W)
   ) u_gain_ram (
       .clk_i  (clk_i),
-      .en_i   (tbl_en_i && tbl_gain_i),
-      .we_i   (1'b1),
-      .addr_i (tbl_addr_i[GAIN_ADDR_W-1:0]),
+      .en_i   (tbl_gain || gain_rd_en_i),
+      .we_i   (tbl_gain),
+      .addr_i (tbl_gain ? tbl_addr_i[GAIN_ADDR_W-1:0] : gain_rd_addr_i),
       .wdata_i(tbl_data_i[GAIN_W-1:0]),
-      .rdata_o(gain_rdata)
+      .rdata_o(gain_rdata_o)
   );
 
   // Folded table
@@ -113,5 +113,7 @@ module fbk_wave_slot
   `FBK_ASSERT(a_rep_read_no_write, rep_rd_en_i |-> !tbl_rep && !(pass_en_i && pass_we_i))
   `FBK_ASSERT(a_rep_read_no_pass, rep_rd_en_i |-> !pass_en_i)
   `FBK_ASSERT(a_fold_read_no_write, fold_rd_en_i |-> !fold_we_i)
+  `FBK_ASSERT(a_gain_read_no_write, gain_rd_en_i |-> !tbl_gain)
+  `FBK_ASSERT(a_gain_read_in_use, gain_rd_en_i |-> state_i inside {SLOT_ACTIVE, SLOT_RETIRED})
 
 endmodule
