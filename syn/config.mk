@@ -1,0 +1,44 @@
+# Flameback-DPC layout settings for OpenROAD-flow-scripts on ASAP7
+
+FBK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= fbk_top
+export DESIGN_NICKNAME = fbk
+
+# Netlist and constraints
+# The layout starts from the synthesized netlist of the same top, so a unit
+# can be laid out alone by setting DESIGN_NAME to its module.
+export SYNTH_NETLIST_FILES ?= $(FBK_ROOT)/build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(FBK_ROOT)/syn/constraints.sdc
+
+# RAM macros placed by the RAM wrappers
+FBK_MACROS = fakeram7_128x64 \
+             fakeram7_2048x39 \
+             fakeram7_256x256 \
+             fakeram7_256x34 \
+             fakeram_256x128 \
+             fakeram_256x64 \
+             fakeram_32x46 \
+             fakeram_512x8 \
+             fakeram_64x22 \
+             fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(FBK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FBK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have no layout, only abstracts
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+# The macros come with one Liberty view, which serves both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2

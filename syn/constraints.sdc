@@ -1,0 +1,39 @@
+# Flameback-DPC timing constraints for ASAP7 (times in ps, loads in fF)
+
+# Clock
+set clock_period 1876
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# Port budgets
+set input_delay_max  [expr {0.30 * $clock_period}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set input_delay_min  50
+set output_delay_min 50
+
+# Data ports
+# rst_ni is left out on purpose. It is asynchronous and only reaches the
+# reset synchronizer, whose two flops take its release.
+set clock_and_reset [get_ports -quiet {clk_i rst_ni}]
+set data_inputs [delete_from_list [all_inputs] $clock_and_reset]
+set data_outputs [all_outputs]
+
+set_input_delay -clock clk_i -max $input_delay_max $data_inputs
+set_input_delay -clock clk_i -min $input_delay_min $data_inputs
+set_output_delay -clock clk_i -max $output_delay_max $data_outputs
+set_output_delay -clock clk_i -min $output_delay_min $data_outputs
+
+# Drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 $data_outputs
+
+# Reset tree before placement
+# The synchronized reset fans out to every control register and stays
+# unbuffered until the placer builds its tree, so the recovery checks on the
+# asynchronous pins mean nothing before then. Synthesis sets
+# time_resets to 0 to drop them, and the layout flow times them in full.
+if {![info exists time_resets]} {
+  set time_resets 1
+}
+if {!$time_resets} {
+  set_false_path -to [all_registers -async_pins]
+}
