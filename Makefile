@@ -1,6 +1,7 @@
 # Flameback-DPC build: lint, test, elab
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
