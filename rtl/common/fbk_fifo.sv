@@ -84,6 +84,8 @@ module fbk_fifo #(
     logic [1:0] out_count_q;
     logic [1:0] out_kept;
     logic [WIDTH-1:0] ram_rdata;
+    logic ram_we;
+    logic ram_re;
     logic [WIDTH-1:0] out_q[OUT_DEPTH];
 
     fbk_ram_2p #(
@@ -91,13 +93,17 @@ module fbk_fifo #(
         .WIDTH(WIDTH)
     ) u_ram (
         .clk_i  (clk_i),
-        .we_i   (push_i),
+        .we_i   (ram_we),
         .waddr_i(wr_ptr_q),
         .wdata_i(wdata_i),
-        .re_i   (read_step),
+        .re_i   (ram_re),
         .raddr_i(rd_ptr_q),
         .rdata_o(ram_rdata)
     );
+
+    // No RAM access in reset, whatever state the control flops power up in
+    assign ram_we = push_i && rst_ni;
+    assign ram_re = read_step && rst_ni;
 
     // Prefetch while the output buffer has room for the word in flight
     assign out_kept  = out_count_q - 2'(pop_i);
