@@ -152,10 +152,16 @@ samples s[p] (I + jQ, 16-bit each):
 Forward transform
 -----------------
 
-Input words carry 12 fractional bits. With n = log2 N_fft, the forward
-transform takes ``a[t] = r[brev_n(t)] · 2^12`` for t = 0 .. N_fft − 1 and runs
-n radix-2 decimation-in-time stages in place. Component words are 29 bits
-signed.
+Input words carry 12 fractional bits, and a weak record is first shifted up
+so that its largest sample reaches at least 2^14. With m the largest of
+``max(|I|, |Q|)`` over the record's kept samples (positions M <= p < R, with
+``|−32768| = 32768``), the record's input shift is ``s_in = 15 − bitlen(m)``
+when ``bitlen(m) < 15`` and 0 otherwise, so ``m · 2^s_in <= 2^15`` always.
+With n = log2 N_fft, the forward transform takes
+``a[t] = r[brev_n(t)] · 2^(12 + s_in)`` for t = 0 .. N_fft − 1 and runs n
+radix-2 decimation-in-time stages in place. Component words are 29 bits
+signed. The shift keeps the rounding of the last stages far below a weak
+record's own level, which a fixed binary point would not.
 
 Stages are grouped in pairs (1, 2), (3, 4) and so on. Before the first stage
 of pair (2q+1, 2q+2), for q >= 1 and 2q + 2 <= n, each element is multiplied
@@ -178,7 +184,7 @@ Stage s combines elements at block offsets k and k + 2^(s−1) within blocks of
 * ``a[k] = rnd(u + v, 1)`` and ``a[k + 2^(s−1)] = rnd(u − v, 1)``, per component.
 
 The output Y[k] = a[k] is in natural order. Each stage halves the word, so the
-true spectrum is ``DFT(r)[k] ≈ Y[k] · 2^(n − 12)``. The magnitude of every word
+true spectrum is ``DFT(r)[k] ≈ Y[k] · 2^(n − 12 − s_in)``. The magnitude of every word
 stays below √2 · 2^27, so 29 bits never overflow.
 
 Twiddle table
@@ -208,7 +214,8 @@ In real mode the two ADC samples of a beat, x[2p] in the low half and
 x[2p+1] in the high half, form the complex word x[2p] + j·x[2p+1], and the
 record of those words (blanked, padded and filled as in complex mode, with
 positions counted in beats) goes through the forward transform unchanged,
-giving Z. The split then forms the spectrum of the tutorial's Appendix B
+giving Z (with the record's input shift taken over both real samples of
+every kept beat). The split then forms the spectrum of the tutorial's Appendix B
 conversion, with h0 = 1 and hN = −1, in place over the spectrum buffer. For
 1 <= k < N_fft, with A = Z[k] and B = conj(Z[N_fft − k]):
 
@@ -218,8 +225,8 @@ conversion, with h0 = 1 and hN = −1, in place over the spectrum buffer. For
 
 For k = 0 the DC and Nyquist packing gives exactly ``Y[0] = Z[0]``. Bins k and
 N_fft − k are computed together, so the pass takes N_fft cycles. Y keeps the
-scale of Z, ``DFT(conversion)[k] ≈ Y[k] · 2^(n − 12)``, and its components stay
-below 1.28 · 2^27.
+scale of Z, ``DFT(conversion)[k] ≈ Y[k] · 2^(n − 12 − s_in)``, and its
+components stay below 1.28 · 2^27.
 
 Record statistics
 -----------------
@@ -277,7 +284,7 @@ For the record frame, with N = N_fft, N' = U·N and n' = log2 N':
 * ``PB = P · gm`` and ``SB = S · gm``. The mantissa shift sh is the smallest
   sh >= 0 with ``PB <= 2^(22 + sh)``.
 * ``Pm[j] = rnd(prod[j], sh)`` per component, a 24-bit signed mantissa.
-* The product exponent is ``eP = (n − 12) + eA + eg + sh``.
+* The product exponent is ``eP = (n − 12 − s_in) + eA + eg + sh``.
 
 The multiplier sends Pm[j] to the inverse transform in the order
 ``j = brev_n'(t)`` for t = 0 .. N' − 1.

@@ -132,6 +132,7 @@ package fbk_pkg;
 
   // Record descriptor, from acceptance to the last bin
   typedef struct packed {
+    logic [3:0]       in_shift;
     logic [SEQ_W-1:0] seq;
     logic [CH_W-1:0]  chan;
     logic             slot;

@@ -204,16 +204,57 @@ package fbk_model_pkg;
     return a;
   endfunction
 
+  // Record input shift: the largest kept sample brought to 2^14 or above
+  function automatic int input_shift(cpx_arr_t rec);
+    longint m;
+    int len;
+    m = 0;
+    foreach (rec[p]) begin
+      if (labs(rec[p].re) > m) m = labs(rec[p].re);
+      if (labs(rec[p].im) > m) m = labs(rec[p].im);
+    end
+    len = 0;
+    while (m >= (longint'(1) << len)) len++;
+    return (len < 15) ? 15 - len : 0;
+  endfunction
+
   // Forward transform of a record r[0 .. 2^n - 1]
-  function automatic cpx_arr_t fwd_transform(cpx_arr_t rec, int n);
+  function automatic cpx_arr_t fwd_transform(cpx_arr_t rec, int n, int in_shift = 0);
     cpx_arr_t a;
     longint peak;
     a = new[1 << n];
     for (int t = 0; t < (1 << n); t++) begin
-      a[t].re = rec[brev(t, n)].re <<< FWD_FRAC;
-      a[t].im = rec[brev(t, n)].im <<< FWD_FRAC;
+      a[t].re = rec[brev(t, n)].re <<< (FWD_FRAC + in_shift);
+      a[t].im = rec[brev(t, n)].im <<< (FWD_FRAC + in_shift);
     end
     return sdf_core(a, n, 1'b0, '0, peak);
+  endfunction
+
+  // Real-input split of Z in place, Y[0] = Z[0]
+  function automatic cpx_arr_t real_split(cpx_arr_t z, int n);
+    cpx_arr_t y;
+    int len;
+    len = 1 << n;
+    y = new[len];
+    y[0] = z[0];
+    for (int k = 1; k < len; k++) begin
+      cpx_t sum, dif, t;
+      sum.re = z[k].re + z[len - k].re;
+      sum.im = z[k].im - z[len - k].im;
+      dif.re = z[k].re - z[len - k].re;
+      dif.im = z[k].im + z[len - k].im;
+      t = tw_mul(dif, twiddle(k, 2 * len), 1'b0);
+      y[k].re = rnd(sum.re + t.im, 1);
+      y[k].im = rnd(sum.im - t.re, 1);
+    end
+    return y;
+  endfunction
+
+  // Spectrum the statistics and the multiplier see: Z in complex mode, the split in real mode
+  function automatic cpx_arr_t fwd_spectrum(cpx_arr_t rec, int n, bit real_mode, int in_shift = 0);
+    cpx_arr_t z;
+    z = fwd_transform(rec, n, in_shift);
+    return real_mode ? real_split(z, n) : z;
   endfunction
 
   // Inverse transform of a frame given in natural index order x[j]
@@ -300,6 +341,7 @@ package fbk_model_pkg;
     int        ea;
     cpx_arr_t  ast;
     fold_arr_t fold;
+    bit [GAIN_W-1:0] gain[];
 
     function void compute(cpx_arr_t replica, int nfft_log2_i, int u_log2_i, int l_u_i);
       cpx_arr_t x;
@@ -369,6 +411,7 @@ package fbk_model_pkg;
     wide_t    sum;
     wide_t    pb;
     wide_t    sb;
+    int       in_shift;
     int       sh;
     int       ep;
     int       k;
@@ -381,6 +424,8 @@ package fbk_model_pkg;
     bit        bin_sat[];
     int        first_bin;
     int        last_bin;
+    wide_t     noise_sum;
+    int        noise_count;
   endclass
 
   // Record r[] of one channel from its kept samples
@@ -428,7 +473,8 @@ package fbk_model_pkg;
     nt = nf << slot.u_log2;
     nlog2 = slot.nfft_log2 + slot.u_log2;
 
-    res.spec = fwd_transform(rec, slot.nfft_log2);
+    res.in_shift = input_shift(rec);
+    res.spec = fwd_spectrum(rec, slot.nfft_log2, rs.real_mode, res.in_shift);
     record_stats(res.spec, slot.fold, res.peak, res.sum);
 
     // mantissa shift and product
@@ -447,26 +493,47 @@ package fbk_model_pkg;
       res.pm[j].re = longint'(rnd_wide(pr, res.sh));
       res.pm[j].im = longint'(rnd_wide(pi, res.sh));
     end
-    res.ep = (slot.nfft_log2 - FWD_FRAC) + slot.ea + slot.eg + res.sh;
+    res.ep = (slot.nfft_log2 - FWD_FRAC - res.in_shift) + slot.ea + slot.eg + res.sh;
 
     // inverse
     res.shift = schedule(res.pb, res.sb, nlog2, res.sh, res.k);
     res.o = inv_transform(res.pm, nlog2, res.shift, res.inv_peak);
     res.exp_rec = res.ep + res.k - nlog2;
 
-    // egress alignment and window
+    // egress alignment, blind-range gain and window
+    res.first_bin = rs.zmf ? 0 : (int'(rs.m) << slot.u_log2);
+    res.last_bin = (int'(rs.n_rec) << slot.u_log2) - 1;
     res.bin_data = new[nt];
     res.bin_sat = new[nt];
     for (int i = 0; i < nt; i++) begin
       bit sat_re, sat_im;
       longint vre, vim;
-      vre = sat32(rnd_wide(res.o[i].re, -(res.exp_rec + OUT_FRAC)), sat_re);
-      vim = sat32(rnd_wide(res.o[i].im, -(res.exp_rec + OUT_FRAC)), sat_im);
+      if (rs.zmf && i < (int'(rs.m) << slot.u_log2)) begin
+        wide_t g;
+        g = 0;
+        if (i < slot.gain.size()) g = wide_t'(slot.gain[i]);
+        else $error("model: gain entry %0d read beyond the slot's table", i);
+        vre = sat32(rnd_wide(wide_t'(res.o[i].re) * g, GAIN_FRAC - (res.exp_rec + OUT_FRAC)), sat_re);
+        vim = sat32(rnd_wide(wide_t'(res.o[i].im) * g, GAIN_FRAC - (res.exp_rec + OUT_FRAC)), sat_im);
+      end else begin
+        vre = sat32(rnd_wide(res.o[i].re, -(res.exp_rec + OUT_FRAC)), sat_re);
+        vim = sat32(rnd_wide(res.o[i].im, -(res.exp_rec + OUT_FRAC)), sat_im);
+      end
       res.bin_data[i] = {vim[31:0], vre[31:0]};
       res.bin_sat[i] = sat_re | sat_im;
     end
-    res.first_bin = rs.zmf ? 0 : (int'(rs.m) << slot.u_log2);
-    res.last_bin = (int'(rs.n_rec) << slot.u_log2) - 1;
+
+    // noise gate over the emitted bins
+    res.noise_sum = 0;
+    res.noise_count = 0;
+    for (int i = res.first_bin; i <= res.last_bin; i++) begin
+      wide_t vre, vim;
+      if (i < int'(rs.gate_start) || i >= int'(rs.gate_start) + int'(rs.gate_len)) continue;
+      vre = wide_t'(signed'(res.bin_data[i][31:0]));
+      vim = wide_t'(signed'(res.bin_data[i][63:32]));
+      res.noise_sum += vre * vre + vim * vim;
+      res.noise_count++;
+    end
     return res;
   endfunction
 
@@ -480,6 +547,9 @@ package fbk_model_pkg;
     bit  short_pri;
     bit  dropped;
     int  record_end[$];   // cumulative beat count at the end of each record
+    int  record_chan[$];
+    wide_t record_noise[$];
+    int  record_noise_count[$];
   endclass
 
   // The model cannot see when a computation ends or when a RETIRED slot drains, so it takes
@@ -488,8 +558,10 @@ package fbk_model_pkg;
   // such a transition. Values that depend on that timing, or on points the interface leaves
   // open, are returned with pred_valid low and checked here against every allowed value.
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
-  // Real mode is refused at COMMIT, the gain table is stored but not applied and there is no
-  // budget check, as in the hardware of this version.
+  // A record's noise estimate counts as published once a later record has left egress, or
+  // once expected[] is empty. A test that reads the noise registers or NOISE_READY exactly
+  // must therefore drain the output and wait a few cycles first. Before that, each read is
+  // checked against every value it may hold.
   class fbk_model;
     out_beat_t expected[$];
 
@@ -543,6 +615,15 @@ package fbk_model_pkg;
     int        cnt_short;
     int        overrun_known;
     bit [SEQ_W-1:0] pri_seq;
+
+    // Noise registers: published values, the words captured by a NOISE_LO read, and how
+    // many records (in output order, dropped PRIs left out) have surely published
+    wide_t     noise_sum[NUM_CH];
+    int        noise_count[NUM_CH];
+    wide_t     noise_cap_sum[NUM_CH][$];
+    int        noise_cap_count[NUM_CH][$];
+    int        noise_applied;
+    int        noise_clear_upto;
 
     // Ingress
     bit        pri_open;
@@ -612,6 +693,16 @@ package fbk_model_pkg;
       cnt_short = 0;
       overrun_known = 0;
       pri_seq = '0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        noise_sum[c] = 0;
+        noise_count[c] = 0;
+        noise_cap_sum[c].delete();
+        noise_cap_sum[c].push_back(0);
+        noise_cap_count[c].delete();
+        noise_cap_count[c].push_back(0);
+      end
+      noise_applied = 0;
+      noise_clear_upto = 0;
       pri_open = 1'b0;
       pri_accepted = 1'b0;
       pri_beats = 0;
@@ -678,6 +769,116 @@ package fbk_model_pkg;
       rec_lo = (rec_lo > 0) ? rec_lo - 1 : 0;
     endfunction
 
+    // Noise estimates
+
+    function int records_pushed();
+      int total;
+      total = 0;
+      foreach (pris[i]) if (!pris[i].dropped) total += pris[i].records;
+      return total;
+    endfunction
+
+    // Publish the estimates of records that have surely left egress. A record published
+    // around a NOISE_READY clear leaves that bit open until the next IRQ_STATUS read.
+    function void noise_update();
+      longint popped, base;
+      int ended, ordinal;
+      popped = beats_popped();
+      ended = 0;
+      base = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        foreach (pris[i].record_end[r]) if (popped >= base + pris[i].record_end[r]) ended++;
+        base += pris[i].beats;
+      end
+      if (expected.size() != 0 && ended > 0) ended--;
+      if (ended <= noise_applied) return;
+
+      ordinal = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        foreach (pris[i].record_chan[r]) begin
+          if (ordinal >= noise_applied && ordinal < ended) begin
+            noise_sum[pris[i].record_chan[r]] = pris[i].record_noise[r];
+            noise_count[pris[i].record_chan[r]] = pris[i].record_noise_count[r];
+            if (ordinal < noise_clear_upto) irq_unknown[IRQ_NOISE_READY] = 1'b1;
+            else irq_val[IRQ_NOISE_READY] = 1'b1;
+          end
+          ordinal++;
+        end
+      end
+      noise_applied = ended;
+    endfunction
+
+    // Values the channel's noise registers may hold now, the surely published one first
+    function void noise_candidates(int c, ref wide_t sums[$], ref int counts[$]);
+      int ordinal;
+      sums.delete();
+      counts.delete();
+      sums.push_back(noise_sum[c]);
+      counts.push_back(noise_count[c]);
+      ordinal = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        foreach (pris[i].record_chan[r]) begin
+          if (ordinal >= noise_applied && pris[i].record_chan[r] == c) begin
+            sums.push_back(pris[i].record_noise[r]);
+            counts.push_back(pris[i].record_noise_count[r]);
+          end
+          ordinal++;
+        end
+      end
+    endfunction
+
+    function bit noise_read(bit [11:0] addr, bit [31:0] rdata, output bit [31:0] v);
+      int c, word;
+      bit agree, found;
+      wide_t sums[$];
+      int counts[$];
+      bit [31:0] words[$];
+      c = int'(addr - REG_NOISE_BASE) >> 4;
+      word = addr[3:2];
+
+      // NOISE_LO picks among the candidates and captures the other words
+      if (word == 0) begin
+        noise_candidates(c, sums, counts);
+        noise_cap_sum[c].delete();
+        noise_cap_count[c].delete();
+        foreach (sums[i]) begin
+          if (sums[i][31:0] != rdata) continue;
+          noise_cap_sum[c].push_back(sums[i]);
+          noise_cap_count[c].push_back(counts[i]);
+        end
+        if (noise_cap_sum[c].size() == 0) begin
+          $error("model: NOISE_LO of channel %0d read %08h, expected %08h%s", c, rdata, sums[sums.size()-1][31:0],
+                 sums.size() > 1 ? " or an earlier record's value" : "");
+          noise_cap_sum[c] = sums;
+          noise_cap_count[c] = counts;
+        end
+        foreach (sums[i]) words.push_back(sums[i][31:0]);
+      end else begin
+        for (int i = 0; i < noise_cap_sum[c].size(); i++) begin
+          case (word)
+            1: words.push_back(noise_cap_sum[c][i][63:32]);
+            2: words.push_back({18'd0, noise_cap_sum[c][i][77:64]});
+            default: words.push_back(noise_cap_count[c][i]);
+          endcase
+        end
+      end
+
+      // exact when every candidate agrees
+      v = words[words.size()-1];
+      agree = 1'b1;
+      found = 1'b0;
+      foreach (words[i]) begin
+        if (words[i] != v) agree = 1'b0;
+        if (words[i] == rdata) found = 1'b1;
+      end
+      if (!agree && !found && word != 0)
+        $error("model: noise word %0d of channel %0d read %08h, not among the captured values", word, c, rdata);
+      return agree;
+    endfunction
+
     // Scoreboard hook: the PRI at the head of expected[] was not emitted because it was dropped
     // for lack of a record bank, which the model cannot predict. Returns the beats removed.
     function int drop_head_pri();
@@ -712,10 +913,10 @@ package fbk_model_pkg;
       return 0;
     endfunction
 
-    // Commit checks on a register set against slot sizes. Every failing cause is a candidate,
-    // because the specification gives no order among them.
+    // Commit checks of a register set against slot sizes, failing causes in the order CAUSE
+    // reports them: RANGE, FILL, MASK, BUDGET
     function void check_set(regset_t rs, wavecfg_t wc, ref bit [3:0] causes[$]);
-      int n, u, un, nf, fill, m, nrec, lu;
+      int n, u, un, nf, fill, m, nrec, lu, chans;
       bit range_bad;
       n = wc.nfft_log2;
       u = wc.u_log2;
@@ -728,15 +929,35 @@ package fbk_model_pkg;
       if (n < 8 || n > 12 || u > 3 || n + u > 14) range_bad = 1'b1;
       if (nrec < 1 || nrec > nf || m >= nrec) range_bad = 1'b1;
       if (lu < 1 || lu > (un << n) || un * m > 8192) range_bad = 1'b1;
-      if (rs.real_mode) range_bad = 1'b1;
       if (range_bad) causes.push_back(CAUSE_RANGE);
+
       fill = (lu >= 1) ? (lu - 1 + un - 1) / un : 0;
       if (!rs.zmf) begin
         if (!(m == 0 && nrec == nf) && (nrec + fill > nf + m || fill > nrec - m)) causes.push_back(CAUSE_FILL);
       end else begin
         if (nrec + fill > nf + m) causes.push_back(CAUSE_FILL);
       end
+
       if (rs.ch_mask == 0) causes.push_back(CAUSE_MASK);
+
+      chans = $countones(rs.ch_mask);
+      if (!budget_ok(chans, n, u, rs.real_mode, rs.pri_cycles)) causes.push_back(CAUSE_BUDGET);
+    endfunction
+
+    // Compute budget: inverse side with one waveform frame and 5% backpressure, forward side
+    // with the spectrum buffer held from the read to the end of the inverse frame
+    static function bit budget_ok(int chans, int nfft_log2, int u_log2, bit real_mode, int pri_cycles);
+      longint nf, un, inv_need, fwd_need;
+      nf = longint'(1) << nfft_log2;
+      un = longint'(1) << u_log2;
+      inv_need = 20 * (chans * un * nf + longint'(INV_MAX_N));
+      fwd_need = chans * ((1 + real_mode) * nf + longint'(FWD_HOLD) + un * nf);
+      return inv_need <= 19 * longint'(pri_cycles) && fwd_need <= 2 * longint'(pri_cycles);
+    endfunction
+
+    // The ZMF window multiplies its first U·M bins by loaded gain entries
+    static function bit gain_short(regset_t rs, wavecfg_t wc, int loaded);
+      return rs.zmf && (int'(rs.m) << wc.u_log2) > loaded;
     endfunction
 
     function regset_t shadow_set();
@@ -753,9 +974,10 @@ package fbk_model_pkg;
       return rs;
     endfunction
 
-    // A refused commit reports through CAUSE and COMMIT_REFUSED only
+    // A refused commit reports the first failing cause through CAUSE and COMMIT_REFUSED only
     function void refuse_commit(bit [3:0] causes[$]);
-      cause_cands = causes;
+      cause_cands.delete();
+      cause_cands.push_back(causes[0]);
       irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
     endfunction
 
@@ -804,6 +1026,7 @@ package fbk_model_pkg;
           return 1'b1;
         end
         check_set(shadow_set(), slot_cfg[act_slot], causes);
+        if (gain_short(shadow_set(), slot_cfg[act_slot], gain_len[act_slot])) causes.push_back(CAUSE_GAIN_LEN);
         if (causes.size() != 0) begin
           refuse_commit(causes);
           return 1'b1;
@@ -820,8 +1043,9 @@ package fbk_model_pkg;
       wc.u_log2 = sh_u;
       wc.l_u = sh_lu;
       if (slot_state[s] != SLOT_FREE) causes.push_back(CAUSE_SLOT_BUSY);
-      if (rep_len[s] < int'(sh_lu)) causes.push_back(CAUSE_NOT_LOADED);
       check_set(shadow_set(), wc, causes);
+      if (rep_len[s] < int'(sh_lu)) causes.push_back(CAUSE_NOT_LOADED);
+      if (gain_short(shadow_set(), wc, gain_len[s])) causes.push_back(CAUSE_GAIN_LEN);
       if (causes.size() != 0) begin
         refuse_commit(causes);
         return 1'b1;
@@ -839,6 +1063,8 @@ package fbk_model_pkg;
         foreach (rep[j]) rep[j] = replica[s][j];
         slot_calc[s] = new();
         slot_calc[s].compute(rep, sh_nfft, sh_u, sh_lu);
+        slot_calc[s].gain = new[GAIN_MAX_N];
+        for (int e = 0; e < GAIN_MAX_N; e++) slot_calc[s].gain[e] = gain[s][e];
       end
       ready_irq_taken = 1'b0;
       refuse_irq_taken = 1'b0;
@@ -918,6 +1144,7 @@ package fbk_model_pkg;
       int unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi, s;
       egress_progress(unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi);
       mask = irq_unknown;
+      if (records_pushed() > noise_applied) mask[IRQ_NOISE_READY] = 1'b1;
       if (unconfirmed > 0 || overrun_known > 0) mask[IRQ_DROP_OVERRUN] = 1'b1;
       if (unconfirmed_short > 0) mask[IRQ_SHORT_PRI] = 1'b1;
       if (sat_hi > 0) mask[IRQ_SATURATION] = 1'b1;
@@ -942,6 +1169,11 @@ package fbk_model_pkg;
       bit [IRQ_W-1:0] mask;
       v = '0;
       valid = 1'b1;
+      noise_update();
+      if (is_noise(addr)) begin
+        valid = noise_read(addr, rdata, v);
+        return;
+      end
       case (addr)
         REG_ID: v = ID_VALUE;
         REG_CMD: v = '0;
@@ -1063,7 +1295,12 @@ package fbk_model_pkg;
       endcase
     endfunction
 
+    function bit is_noise(bit [11:0] addr);
+      return addr >= REG_NOISE_BASE && addr < REG_NOISE_BASE + 16 * NUM_CH && addr[1:0] == 0;
+    endfunction
+
     function bit mapped(bit [11:0] addr);
+      if (is_noise(addr)) return 1'b1;
       return addr inside {REG_ID, REG_CMD, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CAUSE,
                           REG_SH_M, REG_SH_NREC, REG_SH_MODE, REG_SH_CHMASK, REG_SH_GATE_ST,
                           REG_SH_GATE_LEN, REG_SH_PRI_CYC, REG_SH_NFFT, REG_SH_U, REG_SH_LU,
@@ -1112,7 +1349,13 @@ package fbk_model_pkg;
       end
       case (addr)
         REG_CMD: return command(wdata);
-        REG_IRQ_STATUS: irq_val &= ~wdata[IRQ_W-1:0];
+        REG_IRQ_STATUS: begin
+          if (wdata[IRQ_NOISE_READY]) begin
+            noise_update();
+            noise_clear_upto = records_pushed();
+          end
+          irq_val &= ~wdata[IRQ_W-1:0];
+        end
         REG_IRQ_ENABLE: irq_enable = wdata[IRQ_W-1:0];
         REG_SH_M: sh_m = wdata[11:0];
         REG_SH_NREC: sh_nrec = wdata[12:0];
@@ -1253,6 +1496,9 @@ package fbk_model_pkg;
         end
         info.records++;
         info.record_end.push_back(info.beats);
+        info.record_chan.push_back(c);
+        info.record_noise.push_back(res.noise_sum);
+        info.record_noise_count.push_back(res.noise_count);
       end
       pris.push_back(info);
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();

@@ -19,26 +19,44 @@ module tb;
   class fwd_item;
     int       n;
     pattern_e pattern;
+    bit       real_mode;
+    int       shrink;
     cpx_arr_t rec;
     desc_t    desc;
     cpx_arr_t spec;
     wide_t    peak;
     wide_t    sum;
 
-    function new(int n_i, pattern_e pattern_i);
+    function new(int n_i, pattern_e pattern_i, bit real_mode_i = 1'b0);
       int len, bin;
-      real amp, ang;
+      real amp, ang, phase;
       n = n_i;
       pattern = pattern_i;
+      real_mode = real_mode_i;
       len = 1 << n;
       rec = new[len];
       bin = $urandom_range(0, len - 1);
       amp = 32767.0 * (1.0 + $urandom_range(0, 40) / 100.0);
+      phase = 2.0 * 3.141592653589793 * $urandom_range(0, 999) / 1000.0;
+      for (int w = 0; w < $bits(desc_t); w += 32) desc[w+:32] = $urandom;
+      shrink = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 15) : 0;
+      desc.wc.nfft_log2 = n[LOG2_W-1:0];
+      desc.rs.real_mode = real_mode;
+      if (real_mode) begin
+        // Tones run from DC to Nyquist of the 2N real samples, ends included
+        bin = $urandom_range(0, 9);
+        bin = (bin < 5) ? bin_pick(bin, len) : $urandom_range(0, len);
+        foreach (rec[p]) begin
+          rec[p].re = real_sample(2 * p, bin, amp, phase);
+          rec[p].im = real_sample(2 * p + 1, bin, amp, phase);
+        end
+        return;
+      end
       foreach (rec[p]) begin
         case (pattern)
           PAT_RANDOM: begin
-            rec[p].re = longint'(signed'(16'($urandom)));
-            rec[p].im = longint'(signed'(16'($urandom)));
+            rec[p].re = longint'(signed'(16'($urandom))) >>> shrink;
+            rec[p].im = longint'(signed'(16'($urandom))) >>> shrink;
           end
           PAT_TONE: begin
             ang = 2.0 * 3.141592653589793 * bin * p / len;
@@ -63,8 +81,32 @@ module tb;
           end
         endcase
       end
-      for (int w = 0; w < $bits(desc_t); w += 32) desc[w+:32] = $urandom;
-      desc.wc.nfft_log2 = n[LOG2_W-1:0];
+    endfunction
+
+    static function int bin_pick(int which, int len);
+      case (which)
+        0: return 0;
+        1: return 1;
+        2: return len / 2;
+        3: return len - 1;
+        default: return len;
+      endcase
+    endfunction
+
+    // Real-mode ADC sample t of the pattern, two to a record word
+    function longint real_sample(int t, int bin, real amp, real phase);
+      case (pattern)
+        PAT_RANDOM: return longint'(signed'(16'($urandom))) >>> shrink;
+        PAT_TONE: return clip(amp * $cos(3.141592653589793 * bin * t / (1 << n) + phase));
+        PAT_DC: return (bin % 2 == 0) ? -32768 : 32767;
+        PAT_NYQUIST: return (t % 2 == 0) ? 32767 : -32767;
+        PAT_SMALL: return $signed($urandom_range(0, 6)) - 3;
+        default: return 0;
+      endcase
+    endfunction
+
+    function string name();
+      return $sformatf("%s %s", real_mode ? "real" : "complex", pattern.name());
     endfunction
 
     static function longint clip(real x);
@@ -190,25 +232,100 @@ module tb;
     end
   endfunction
 
+  // Model-side checks of a split spectrum: the stated bound, and constant inputs (DC and
+  // the alternating Nyquist pattern) that put all their energy in Y[0]
+  function automatic void check_split(fwd_item item);
+    int bad;
+    real limit;
+    limit = 1.28 * (2.0 ** 27);
+    bad = 0;
+    foreach (item.spec[k]) begin
+      if ($itor(labs(item.spec[k].re)) >= limit || $itor(labs(item.spec[k].im)) >= limit) bad++;
+    end
+    if (bad != 0) begin
+      failed++;
+      $error("model: %0d split bins reach 1.28 * 2^27 (n=%0d %s)", bad, item.n, item.name());
+    end
+    if (item.n <= 9) check_split_dft(item);
+    if (item.pattern inside {PAT_DC, PAT_NYQUIST}) begin
+      bad = 0;
+      for (int k = 1; k < item.spec.size(); k++) if (item.spec[k].re != 0 || item.spec[k].im != 0) bad++;
+      if (bad != 0 || l1(item.spec[0]) == 0) begin
+        failed++;
+        $error("model: %s record (n=%0d) has %0d nonzero bins above 0, Y[0] = (%0d, %0d)", item.name(), item.n, bad,
+               item.spec[0].re, item.spec[0].im);
+      end
+    end
+  endfunction
+
+  // Split spectrum against a direct DFT of the 2N real samples, scaled by 2^(12 + s_in - n).
+  // Bin 0 holds the sums of the even and the odd samples. Rounding leaves a few LSB and the
+  // 18-bit twiddles an error that grows with the largest bin, so the limit is 8 LSB plus
+  // 2^-13 of the peak. A wrong sign or twiddle would be off by the size of a bin.
+  real split_err_max = 0.0;
+
+  function automatic real real_abs(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic void check_split_dft(fwd_item item);
+    int len, scale_log2;
+    real xr[], yr, yi, scale, err, worst, peak;
+    len = item.spec.size();
+    xr = new[2 * len];
+    foreach (item.rec[p]) begin
+      xr[2 * p] = item.rec[p].re;
+      xr[2 * p + 1] = item.rec[p].im;
+    end
+    scale_log2 = FWD_FRAC + int'(item.desc.in_shift) - item.n;
+    scale = $pow(2.0, scale_log2);
+    worst = 0.0;
+    peak = 0.0;
+    foreach (item.spec[k]) if ($itor(l1(item.spec[k])) > peak) peak = $itor(l1(item.spec[k]));
+    for (int k = 0; k < len; k++) begin
+      yr = 0.0;
+      yi = 0.0;
+      if (k == 0) begin
+        foreach (xr[t]) if (t % 2 == 0) yr += xr[t]; else yi += xr[t];
+      end else begin
+        foreach (xr[t]) begin
+          yr += xr[t] * $cos(3.141592653589793 * k * t / len);
+          yi -= xr[t] * $sin(3.141592653589793 * k * t / len);
+        end
+      end
+      err = real_abs(yr * scale - item.spec[k].re);
+      if (real_abs(yi * scale - item.spec[k].im) > err) err = real_abs(yi * scale - item.spec[k].im);
+      if (err > worst) worst = err;
+    end
+    if (worst / (8.0 + peak / 8192.0) > split_err_max) split_err_max = worst / (8.0 + peak / 8192.0);
+    if (worst > 8.0 + peak / 8192.0) begin
+      failed++;
+      $error("model: split of %s record (n=%0d) is %.2f LSB from the DFT, peak bin %.0f", item.name(), item.n, worst,
+             peak);
+    end
+  endfunction
+
   // Record stream, brev order, contiguous
   task automatic send(fwd_item item);
     int len;
     len = 1 << item.n;
-    item.spec = fwd_transform(item.rec, item.n);
+    item.desc.in_shift = 4'(input_shift(item.rec));
+    item.spec = fwd_spectrum(item.rec, item.n, item.real_mode, int'(item.desc.in_shift));
     begin
       cpx_arr_t a;
       longint peak;
       a = new[len];
       foreach (a[t]) begin
-        a[t].re = item.rec[brev(t, item.n)].re <<< FWD_FRAC;
-        a[t].im = item.rec[brev(t, item.n)].im <<< FWD_FRAC;
+        a[t].re = item.rec[brev(t, item.n)].re <<< (FWD_FRAC + int'(item.desc.in_shift));
+        a[t].im = item.rec[brev(t, item.n)].im <<< (FWD_FRAC + int'(item.desc.in_shift));
       end
       void'(sdf_core(a, item.n, 1'b0, '0, peak));
       if (peak >= (longint'(1) <<< (FWD_W - 1))) begin
         failed++;
-        $error("model: forward word of %0d overflows %0d bits (n=%0d %s)", peak, FWD_W, item.n, item.pattern.name());
+        $error("model: forward word of %0d overflows %0d bits (n=%0d %s)", peak, FWD_W, item.n, item.name());
       end
     end
+    if (item.real_mode) check_split(item);
     record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
     forever begin
       @(negedge clk);
@@ -252,7 +369,7 @@ module tb;
     if (spec_stats.peak !== item.peak[PEAK_W-1:0] || spec_stats.l1 !== item.sum[L1_W-1:0]) begin
       errors++;
       $error("record %0d (n=%0d %s): stats P=%0d S=%0d, expected P=%0d S=%0d", records_checked, item.n,
-             item.pattern.name(), spec_stats.peak, spec_stats.l1, item.peak, item.sum);
+             item.name(), spec_stats.peak, spec_stats.l1, item.peak, item.sum);
     end
 
     // read order
@@ -296,6 +413,7 @@ module tb;
       if (aborted() || epoch != reset_epoch) begin
         spec_rd_en <= 1'b0;
         spec_done <= 1'b0;
+        if (errors != 0) failed++;
         return;
       end
       if (prev_en) begin
@@ -304,13 +422,15 @@ module tb;
           errors++;
           if (errors < 6)
             $error("record %0d (n=%0d %s) bin %0d: seen (%0d, %0d), expected (%0d, %0d)", records_checked, item.n,
-                   item.pattern.name(), prev_addr, spec_rd_data.re, spec_rd_data.im,
+                   item.name(), prev_addr, spec_rd_data.re, spec_rd_data.im,
                    item.spec[prev_addr].re, item.spec[prev_addr].im);
         end
         held = spec_rd_data;
       end else if (spec_rd_data !== held) begin
         errors++;
-        if (errors < 6) $error("record %0d: read data did not hold", records_checked);
+        if (errors < 6)
+          $error("record %0d (n=%0d %s): read data went from (%0d, %0d) to (%0d, %0d) without a read, cycle %0d",
+                 records_checked, item.n, item.name(), held.re, held.im, spec_rd_data.re, spec_rd_data.im, cycle);
       end
       prev_en = en;
       prev_addr = addr;
@@ -319,6 +439,7 @@ module tb;
       if (aborted()) begin
         spec_rd_en <= 1'b0;
         spec_done <= 1'b0;
+        if (errors != 0) failed++;
         return;
       end
     end
@@ -373,7 +494,7 @@ module tb;
     fwd_item item;
     abort_cycle = cycle + $urandom_range(1, window);
     while (!aborted()) begin
-      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_RANDOM);
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_RANDOM, $urandom_range(0, 1));
       send(item);
     end
     // A record is only cut by reset, so assert it in the step where the stream stopped
@@ -396,7 +517,7 @@ module tb;
       failed++;
       $error("after a reset in traffic: idle %b spec_valid %b fwd_ready %b", idle, spec_valid, fwd_ready);
     end
-    item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_TONE);
+    item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), PAT_TONE, $urandom_range(0, 1));
     send(item);
     wait_drained();
   endtask
@@ -408,6 +529,8 @@ module tb;
 
   initial begin
     fwd_item item;
+    pattern_e full_scale[4];
+    full_scale = '{PAT_NYQUIST, PAT_DC, PAT_TONE, PAT_RANDOM};
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -490,6 +613,63 @@ module tb;
     end
     wait_drained();
 
+    // real mode, every size and pattern
+    fill_folds(0);
+    take_delay_max = 20;
+    read_gap_pct = 10;
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      for (int p = PAT_RANDOM; p <= PAT_SMALL; p++) begin
+        item = new(n, pattern_e'(p), 1'b1);
+        send(item);
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+      end
+    end
+    wait_drained();
+
+    // real mode, full-scale inputs against the largest fold values
+    fill_folds(1);
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      foreach (full_scale[i]) begin
+        item = new(n, full_scale[i], 1'b1);
+        send(item);
+      end
+    end
+    wait_drained();
+
+    // real and complex alternating back to back, fast consumer
+    fill_folds(2);
+    take_delay_max = 0;
+    read_gap_pct = 0;
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      for (int r = 0; r < 6; r++) begin
+        item = new(n, pattern_e'($urandom_range(PAT_RANDOM, PAT_SMALL)), r % 2 == n % 2);
+        send(item);
+      end
+    end
+    wait_drained();
+
+    // alternating modes with size changes, slow consumer
+    fill_folds(0);
+    take_delay_max = 3000;
+    read_gap_pct = 30;
+    for (int r = 0; r < 20; r++) begin
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), pattern_e'($urandom_range(PAT_RANDOM, PAT_SMALL)),
+                 r % 2);
+      send(item);
+      if ($urandom_range(0, 1)) repeat ($urandom_range(0, 500)) @(posedge clk);
+    end
+    wait_drained();
+
+    // random modes and sizes, back to back, fast consumer
+    take_delay_max = 0;
+    read_gap_pct = 0;
+    repeat (30) begin
+      item = new($urandom_range(NFFT_MIN_LOG2, FWD_MAX_LOG2), pattern_e'($urandom_range(PAT_RANDOM, PAT_TONE)),
+                 $urandom_range(0, 1));
+      send(item);
+    end
+    wait_drained();
+
     // resets in mid-traffic
     take_delay_max = 200;
     read_gap_pct = 10;
@@ -501,6 +681,7 @@ module tb;
       failed++;
       $error("%0d records sent, %0d spectra checked", records_sent, records_checked);
     end
+    $display("split against the DFT: largest error %.2f of the limit", split_err_max);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -42,6 +42,8 @@ module fbk_fwd
   logic                        in_valid_q;
   logic                        in_sof_q;
   logic     [      LOG2_W-1:0] n_log2_q;
+  logic     [             3:0] in_shift_q;
+  logic     [             3:0] in_shift;
   cpx_fwd_t                    in_data_q;
   logic                        pipe_valid;
   logic                        pipe_sof;
@@ -98,23 +100,33 @@ module fbk_fwd
     end
   end
 
-  // Input words carry 12 fractional bits
+  // Input words carry 12 fractional bits, plus the record's input shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_sof_q   <= 1'b0;
       n_log2_q   <= '0;
+      in_shift_q <= '0;
     end else begin
       in_valid_q <= rd_valid_i;
       in_sof_q   <= claim;
       if (claim) n_log2_q <= rd_desc_i.wc.nfft_log2;
+      if (claim) in_shift_q <= rd_desc_i.in_shift;
     end
   end
 
+  assign in_shift = claim ? rd_desc_i.in_shift : in_shift_q;
+
   always_ff @(posedge clk_i) begin
-    in_data_q.re <= FWD_W'(rd_data_i.i) <<< FWD_FRAC;
-    in_data_q.im <= FWD_W'(rd_data_i.q) <<< FWD_FRAC;
+    in_data_q.re <= (FWD_W'(rd_data_i.i) <<< FWD_FRAC) <<< in_shift;
+    in_data_q.im <= (FWD_W'(rd_data_i.q) <<< FWD_FRAC) <<< in_shift;
   end
+
+  `FBK_ASSERT(a_shifted_input_fits,
+              rd_valid_i |-> ((32'(signed'(rd_data_i.i)) <<< in_shift) <= 32768) &&
+                             ((32'(signed'(rd_data_i.i)) <<< in_shift) >= -32768) &&
+                             ((32'(signed'(rd_data_i.q)) <<< in_shift) <= 32768) &&
+                             ((32'(signed'(rd_data_i.q)) <<< in_shift) >= -32768))
 
   fbk_sdf_pipe #(
       .NUM_STAGES(FWD_MAX_LOG2),

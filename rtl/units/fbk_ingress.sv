@@ -62,6 +62,8 @@ module fbk_ingress
   logic                  open_bank_d;
   logic  [    REC_W-1:0] open_nrec_q;
   logic  [    REC_W-1:0] open_nrec_d;
+  logic  [  REC_W-2:0]   open_m_q;
+  logic  [  REC_W-2:0]   open_m_d;
   logic  [    REC_W-1:0] count_q;
   logic  [    REC_W-1:0] count_d;
   logic  [    SEQ_W-1:0] seq_q;
@@ -74,6 +76,16 @@ module fbk_ingress
   logic  [NUM_BANKS-1:0] closed_q;
   logic  [NUM_BANKS-1:0] release_bank;
   desc_t                 bank_desc_q  [NUM_BANKS];
+  logic  [NUM_BANKS-1:0] closed_d1_q;
+  logic  [NUM_BANKS-1:0] closed_d2_q;
+  logic  [NUM_BANKS-1:0] bank_ready;
+
+  // Largest kept sample magnitude per bank and channel
+  logic  [SAMPLE_W-1:0]  mag_q        [NUM_CH];
+  logic                  mag_valid_q;
+  logic                  mag_bank_q;
+  logic  [SAMPLE_W-1:0]  bank_max_q   [NUM_BANKS][NUM_CH];
+  desc_t                 reader_desc;
 
   // Beat decode
   logic                  beat_start;
@@ -98,6 +110,26 @@ module fbk_ingress
   logic  [NUM_BANKS-1:0] rd_ram_en;
   logic  [   ADDR_W-1:0] rd_ram_addr;
   logic                  reader_busy;
+
+  // Larger of |I| and |Q|, with |-32768| = 32768
+  function automatic logic [SAMPLE_W-1:0] max_magnitude(input logic [31:0] word);
+    logic [SAMPLE_W-1:0] re_mag;
+    logic [SAMPLE_W-1:0] im_mag;
+    re_mag = word[15] ? SAMPLE_W'(-word[15:0]) : word[15:0];
+    im_mag = word[31] ? SAMPLE_W'(-word[31:16]) : word[31:16];
+    return (re_mag > im_mag) ? re_mag : im_mag;
+  endfunction
+
+  // Left shift that brings the largest sample to 2^14 or above
+  function automatic logic [3:0] input_shift(input logic [SAMPLE_W-1:0] magnitude);
+    logic [3:0] shift;
+    shift = 4'd15;
+    for (int b = 0; b < SAMPLE_W - 1; b++) begin
+      if (magnitude[b]) shift = 4'(14 - b);
+    end
+    if (magnitude[SAMPLE_W-1]) shift = 4'd0;
+    return shift;
+  endfunction
 
   // TREADY follows the synchronized reset so that the first cycle after its
   // release already takes a beat.
@@ -131,6 +163,7 @@ module fbk_ingress
     keep_d      = keep_q;
     open_bank_d = open_bank_q;
     open_nrec_d = open_nrec_q;
+    open_m_d    = open_m_q;
     count_d     = count_q;
     store       = 1'b0;
     store_addr  = count_q[ADDR_W-1:0];
@@ -146,6 +179,7 @@ module fbk_ingress
       keep_d      = accept;
       open_bank_d = wr_ptr_q;
       open_nrec_d = nxt_rs_i.n_rec;
+      open_m_d    = nxt_rs_i.m;
       count_d     = REC_W'(accept);
       store       = accept;
       store_addr  = '0;
@@ -185,6 +219,7 @@ module fbk_ingress
       keep_q       <= 1'b0;
       open_bank_q  <= 1'b0;
       open_nrec_q  <= '0;
+      open_m_q     <= '0;
       count_q      <= '0;
       seq_q        <= '0;
       wr_ptr_q     <= 1'b0;
@@ -194,6 +229,7 @@ module fbk_ingress
       keep_q       <= keep_d;
       open_bank_q  <= open_bank_d;
       open_nrec_q  <= open_nrec_d;
+      open_m_q     <= open_m_d;
       count_q      <= count_d;
       short_pend_q <= short_pend_d;
       if (beat_start) seq_q <= seq_q + 1'b1;
@@ -254,10 +290,51 @@ module fbk_ingress
     `FBK_ASSERT(a_closed_is_busy, closed_q[b] |-> busy_q[b])
   end
 
+  // Record input shift: the magnitude of the kept samples, per bank and
+  // channel, in two stages beside the bank write. The reader sees a closed
+  // bank two cycles late, once the last beat has reached the maximum.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_valid_q <= 1'b0;
+      mag_bank_q  <= 1'b0;
+    end else begin
+      mag_valid_q <= store && (32'(store_addr) >= 32'(open_m_d));
+      mag_bank_q  <= store_bank;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      mag_q[c] <= max_magnitude(beat_data_q[32*c+:32]);
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_max
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        closed_d1_q[b] <= 1'b0;
+        closed_d2_q[b] <= 1'b0;
+        for (int c = 0; c < NUM_CH; c++) bank_max_q[b][c] <= '0;
+      end else begin
+        closed_d1_q[b] <= closed_q[b] && !release_bank[b];
+        closed_d2_q[b] <= closed_d1_q[b] && closed_q[b] && !release_bank[b];
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (accept && wr_ptr_q == 1'(b)) begin
+            bank_max_q[b][c] <= '0;
+          end else if (mag_valid_q && mag_bank_q == 1'(b) && mag_q[c] > bank_max_q[b][c]) begin
+            bank_max_q[b][c] <= mag_q[c];
+          end
+        end
+      end
+    end
+
+    assign bank_ready[b] = closed_q[b] && closed_d2_q[b];
+  end
+
   fbk_rec_reader u_reader (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .bank_ready_i  (closed_q),
+      .bank_ready_i  (bank_ready),
       .bank_desc_i   (bank_desc_q),
       .bank_release_o(release_bank),
       .ram_en_o      (rd_ram_en),
@@ -268,9 +345,14 @@ module fbk_ingress
       .rd_sof_o      (rd_sof_o),
       .rd_eof_o      (rd_eof_o),
       .rd_data_o     (rd_data_o),
-      .rd_desc_o     (rd_desc_o),
+      .rd_desc_o     (reader_desc),
       .busy_o        (reader_busy)
   );
+
+  always_comb begin
+    rd_desc_o = reader_desc;
+    rd_desc_o.in_shift = input_shift(bank_max_q[reader_desc.bank][reader_desc.chan]);
+  end
 
   assign idle_o = !(|busy_q) && !reader_busy;
 

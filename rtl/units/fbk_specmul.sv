@@ -254,7 +254,7 @@ module fbk_specmul
 
   always_comb begin
     ch_exp = 12'(ch_ea_q) + 12'(ch_eg_q) + 12'(ch_sh) + 12'(ch_k) - 12'sd12
-             - 12'(ch_desc_q.wc.u_log2);
+             - 12'(ch_desc_q.wc.u_log2) - 12'(ch_desc_q.in_shift);
     ch_hdr = '0;
     ch_hdr.wave = 1'b0;
     ch_hdr.desc = ch_desc_q;
