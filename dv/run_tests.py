@@ -119,10 +119,10 @@ def main():
         futures = [pool.submit(run_one, args, *r) for r in runs]
         for future in concurrent.futures.as_completed(futures):
             name, passed, log = future.result()
-            test_key = name.rsplit(".", 1)[0]
-            tag = "pass" if passed else ("known" if test_key in known else "FAIL")
+            listed = name in known or name.rsplit(".", 1)[0] in known
+            tag = "pass" if passed else ("known" if listed else "FAIL")
             print(f"{tag:5} {name}  ({log})", flush=True)
-            results.append((name, passed, test_key in known))
+            results.append((name, passed, listed))
 
     passed = sum(1 for _, ok, _ in results if ok)
     known_failed = sum(1 for _, ok, k in results if not ok and k)

@@ -85,6 +85,20 @@ def complex_to_real(y):
     return scipy.fft.ifft(s_real).real
 
 
+def interleave(words):
+    """Complex words x[2p] + j x[2p+1] back to the real samples x."""
+    words = np.asarray(words, dtype=complex)
+    out = np.zeros(2 * len(words))
+    out[0::2] = words.real
+    out[1::2] = words.imag
+    return out
+
+
+def convert_record(record):
+    """Real-mode record of N_fft words to the N_fft converted complex samples."""
+    return real_to_complex(interleave(record))
+
+
 def hilbert_response(n, textbook=False):
     """Equation 48 for a record of 2n real samples."""
     h = np.zeros(2 * n, dtype=complex)
@@ -124,13 +138,57 @@ def upsampled_rows(matrix, u):
 
 
 # Equation 26: one row of W^H per output bin
+EXPLICIT_MAX = 2048
+
+
+def circulant_h_apply(alpha, columns):
+    """C^H times every column, explicit up to EXPLICIT_MAX rows and by the DFT above."""
+    size = columns.shape[0]
+    if size <= EXPLICIT_MAX:
+        return scipy.linalg.circulant(wrap(alpha, size)).conj().T @ columns
+    spectrum = scipy.fft.fft(wrap(alpha, size)).conj()
+    return scipy.fft.ifft(scipy.fft.fft(columns, axis=0) * spectrum[:, None], axis=0)
+
+
 def response_rows(alpha, a, n, m, u=1):
     matrix, _ = received_matrix(a, n, m)
     if u == 1:
-        c = scipy.linalg.circulant(wrap(alpha, n - m))
-        return c.conj().T @ matrix / math.sqrt(energy(alpha))
-    c = scipy.linalg.circulant(wrap(alpha, u * (n - m)))
-    return math.sqrt(u / energy(alpha)) * (c.conj().T @ upsampled_rows(matrix, u))
+        return circulant_h_apply(alpha, matrix) / math.sqrt(energy(alpha))
+    return math.sqrt(u / energy(alpha)) * circulant_h_apply(alpha, upsampled_rows(matrix, u))
+
+
+# Equation 26 for the ZMF window: M blanked rows ahead of A, rows 0 .. count-1 only
+def zmf_response_rows(alpha_u, a, n, m, u=1, count=None):
+    matrix, first = received_matrix(a, n, m)
+    blanked = np.vstack([np.zeros((m, matrix.shape[1]), dtype=complex), matrix])
+    size = u * n
+    count = size if count is None else count
+    kernel = wrap(np.asarray(alpha_u, dtype=complex), size).conj()
+    lags = (np.arange(size)[None, :] - np.arange(count)[:, None]) % size
+    rows = kernel[lags] @ upsampled_rows(blanked, u)
+    return math.sqrt(u / energy(alpha_u)) * rows, first
+
+
+# Blind-range gain table: sqrt(g_central / g_i) per bin i < U*M, unsigned with 12 fractional bits
+GAIN_FRAC = 12
+GAIN_MAX = (1 << 16) - 1
+
+
+def zmf_gains(alpha_u, a, n, m, u=1):
+    """Equation 29 over bins 0 .. U*(M+1)-1, and the central gain of each sub-bin phase."""
+    rows, _ = zmf_response_rows(alpha_u, a, n, m, u, u * (m + 1))
+    gain = np.max(np.abs(rows) ** 2, axis=1)
+    return gain[:u * m], gain[u * m:u * (m + 1)], rows
+
+
+def gain_table(alpha_u, a, n, m, u=1):
+    blind, central, _ = zmf_gains(alpha_u, a, n, m, u)
+    reference = np.tile(central, m)
+    table = np.full(u * m, GAIN_MAX, dtype=np.int64)
+    live = blind > 0
+    ideal = np.sqrt(reference[live] / blind[live]) * (1 << GAIN_FRAC)
+    table[live] = np.minimum(np.floor(ideal + 0.5), GAIN_MAX).astype(np.int64)
+    return table
 
 
 # Equations 29 and 30, per row
@@ -187,9 +245,12 @@ def raised_cosine_chirp(samples, dt, sweep, roll, u=1):
     t = np.arange(samples * u) * (dt / u) + dt / 2
     envelope = np.ones_like(t)
     rise = t < roll
-    fall = t > duration - roll
+    fall = (t > duration - roll) & (t <= duration)
     envelope[rise] = 0.5 * (1 - np.cos(np.pi * t[rise] / roll))
     envelope[fall] = 0.5 * (1 - np.cos(np.pi * (duration - t[fall]) / roll))
+
+    # Above U = 1 the last samples fall past the pulse end, because sample 0 sits at dt / 2
+    envelope[t > duration] = 0
     phase = np.pi * sweep / duration * (t - duration / 2) ** 2
     return envelope * np.exp(1j * phase)
 

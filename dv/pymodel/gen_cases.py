@@ -40,20 +40,28 @@ def to16(x):
 
 class Case:
     def __init__(self, name, seed, nfft, n_rec, m, wave, u=1, zmf=False, ch_mask=0xFF,
-                 backpressure=0):
+                 backpressure=0, real_mode=False):
         self.name = name
+        self.real_mode = real_mode
+        self.gain = None
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.nfft, self.n_rec, self.m, self.u, self.zmf = nfft, n_rec, m, u, zmf
         self.wave = wave
         self.pulse = waveform(wave)
-        self.replica = ff.quantize(waveform(wave, u), REPLICA_PEAK)
+        self.replica = ff.quantize(self.carrier(waveform(wave, u), u), REPLICA_PEAK)
         self.ch_mask = ch_mask
         self.backpressure = backpressure
         self.beats = []
         self.checks = [f"waveform {wave} {WAVEFORMS[wave][0]} {WAVEFORMS[wave][1]!r} "
                        f"{WAVEFORMS[wave][2]!r}"]
         assert ff.limits_hold(nfft, u, len(self.replica), m, n_rec, zmf), name
+
+    def carrier(self, x, u=1):
+        """In real mode the pulse sits at a quarter of the ADC rate, which is -1 per converted sample."""
+        if not self.real_mode:
+            return x
+        return x * np.exp(1j * np.pi * np.arange(len(x)) / u)
 
     # Input pieces
     def noise(self, beats, rms=NOISE_RMS):
@@ -69,6 +77,24 @@ class Case:
                 times = np.arange(max(start, 0), min(start + length, beats))
                 out[times, channel] += amplitude * self.pulse[times - start]
         return out
+
+    def real_echo(self, beats, targets):
+        """Real ADC samples, two per beat, of the same targets on the carrier."""
+        out = np.zeros((2 * beats, CHANNELS))
+        samples = len(self.pulse)
+        pulse = self.carrier(waveform(self.wave, 2), 2)
+        for channel, channel_targets in enumerate(targets):
+            for start, amplitude in channel_targets:
+                times = np.arange(max(2 * start, 0), min(2 * (start + samples), 2 * beats))
+                out[times, channel] += (amplitude * pulse[times - 2 * start]).real
+        return out
+
+    def real_noise(self, beats, rms=NOISE_RMS):
+        return rms * self.rng.standard_normal((2 * beats, CHANNELS))
+
+    @staticmethod
+    def pack(real):
+        return real[0::2] + 1j * real[1::2]
 
     def random_amplitude(self, magnitude):
         return magnitude * np.exp(2j * np.pi * self.rng.random())
@@ -99,6 +125,12 @@ class Case:
             ("num_pri", num_pri),
             ("backpressure_pct", self.backpressure),
         ]
+        if self.real_mode:
+            config.append(("real_mode", 1))
+        if self.gain is not None:
+            config.append(("gain_table", 1))
+            with open(os.path.join(folder, "gain.txt"), "w") as handle:
+                handle.writelines(f"{int(g)}\n" for g in self.gain)
         with open(os.path.join(folder, "config.txt"), "w") as handle:
             handle.writelines(f"{key} {value}\n" for key, value in config)
         with open(os.path.join(folder, "replica.txt"), "w") as handle:
@@ -223,6 +255,209 @@ def dc_nyquist_u1():
     return case
 
 
+# Accuracy at every size and U: a strong target in noise, noise at -20 dBFS and a weak target
+FULL_SCALE = 32768
+NOISE_20DBFS = FULL_SCALE / 10 / np.sqrt(2)
+WEAK_PEAK = 100
+WEAK_NOISE = 1.0
+
+# M and N_rec per U, so that both the fill and the no-fill record are run
+ACCURACY_FRAMES = {1: (80, -16), 2: (0, 0), 4: (40, -40), 8: (80, -10)}
+
+
+def accuracy_case(nfft, u, seed):
+    m, short = ACCURACY_FRAMES[u]
+    ch_mask = 0x0F if u * nfft >= 8192 else 0xFF
+    case = Case(f"accuracy_n{nfft}_u{u}_levels", seed, nfft, nfft + short, m, "tutorial", u=u,
+                ch_mask=ch_mask)
+    case.checks += ["accuracy record"]
+    beats = case.n_rec
+    case.pri(case.noise(beats) + case.echo(beats, scattered_targets(case, 3, [TARGET_PEAK, 1000, 10])))
+    case.pri(case.noise(beats, NOISE_20DBFS))
+    case.pri(case.noise(beats, WEAK_NOISE) + case.echo(beats, inside_targets(case, WEAK_PEAK)))
+    return case
+
+
+def inside_targets(case, magnitude):
+    """One target per channel whose echo lies wholly on kept samples."""
+    high = case.n_rec - len(case.pulse)
+    return [[(int(case.rng.integers(case.m, high + 1)), case.random_amplitude(magnitude))]
+            for _ in range(CHANNELS)]
+
+
+def accuracy_sizes():
+    cases = {}
+    for size_log2 in range(8, 13):
+        for u_log2 in range(4):
+            if size_log2 + u_log2 <= 14:
+                nfft, u = 1 << size_log2, 1 << u_log2
+                seed = 1000 + 10 * size_log2 + u_log2
+                cases[f"accuracy_n{nfft}_u{u}_levels"] = (lambda n=nfft, k=u, s=seed: accuracy_case(n, k, s))
+    return cases
+
+
+# Dynamic range: weak targets 90 dB below a full-scale one, each more than a pulse length from the rest
+STRONG_PEAK = 32000
+DYNAMIC_DB = 90.0
+
+
+def dynamic_case(nfft, seed, pris=3):
+    case = Case(f"dynamic_range_n{nfft}", seed, nfft, nfft, 0, "tutorial")
+    length = len(case.pulse)
+    weak = STRONG_PEAK * 10 ** (-DYNAMIC_DB / 20)
+    case.checks += ["accuracy record"]
+    spacing = length + 1
+    slots = nfft // spacing
+    count = min(slots - 1, 6)
+    for pri in range(pris):
+        targets = []
+        for channel in range(CHANNELS):
+            offset = int(case.rng.integers(0, nfft))
+            picks = np.sort(case.rng.choice(slots, count + 1, replace=False))
+            starts = [(offset + spacing * int(k)) % nfft for k in picks]
+            strong = int(case.rng.integers(count + 1))
+            channel_targets = []
+            for k, start in enumerate(starts):
+                if k == strong:
+                    channel_targets.append((start, case.random_amplitude(STRONG_PEAK)))
+                    continue
+                amplitude = case.random_amplitude(weak)
+                channel_targets.append((start, amplitude))
+                case.checks.append(f"weak {pri} {channel} {start} {float(amplitude.real)!r} "
+                                   f"{float(amplitude.imag)!r}")
+            targets.append(channel_targets)
+        case.pri(circular_echo(case, nfft, targets))
+    return case
+
+
+def circular_echo(case, beats, targets):
+    """Echoes that run past the record end wrap to its start, as the circulant sees them."""
+    wide = case.echo(2 * beats, targets)
+    return wide[:beats] + wide[beats:]
+
+
+def dynamic_sizes():
+    return {f"dynamic_range_n{1 << k}": (lambda n=1 << k, s=2000 + k: dynamic_case(n, s))
+            for k in range(8, 13)}
+
+
+# Noise power in ZMF central bins and in UMF
+def noise_zmf_u1():
+    case = Case("noise_zmf_u1", 208, 2048, 2048, 80, "flat", zmf=True)
+    case.checks += ["noise central", "accuracy info"]
+    for _ in range(2):
+        case.pri(case.noise(case.n_rec))
+    return case
+
+
+def noise_umf_u8():
+    case = Case("noise_umf_u8", 209, 2048, 2048, 80, "flat", u=8)
+    case.checks += ["noise", "accuracy info"]
+    for _ in range(2):
+        case.pri(case.noise(case.n_rec))
+    return case
+
+
+# The tutorial's example with the replica sampled at 8 times the rate
+def tutorial_n500_m80_u8():
+    case = Case("tutorial_n500_m80_u8", 108, 512, 500, 80, "tutorial", u=8)
+    case.checks += ["accuracy case", "filter_rows"]
+    beats = case.n_rec
+    for _ in range(2):
+        case.pri(case.noise(beats) + case.echo(beats, scattered_targets(case, 3, [TARGET_PEAK, 3000, 100])))
+    add_clean_pri(case, 2)
+    add_clean_pri(case, 3)
+    return case
+
+
+# Real mode
+REAL_PEAK = 20000
+
+
+def real_accuracy_n1024_u2():
+    case = Case("real_accuracy_n1024_u2", 801, 1024, 1000, 80, "tutorial", u=2, real_mode=True)
+    case.checks += ["accuracy record"]
+    beats = case.n_rec
+    targets = scattered_targets(case, 3, [REAL_PEAK, 1000, 10])
+    case.pri(case.pack(case.real_noise(beats) + case.real_echo(beats, targets)))
+    case.pri(case.pack(case.real_noise(beats, NOISE_20DBFS)))
+    targets = inside_targets(case, WEAK_PEAK)
+    case.pri(case.pack(case.real_noise(beats, WEAK_NOISE) + case.real_echo(beats, targets)))
+    return case
+
+
+EQUIVALENCE = dict(seed=802, nfft=512, n_rec=500, m=80, wave="tutorial", u=2)
+
+
+def real_equivalence_n512_u2():
+    e = EQUIVALENCE
+    case = Case("real_equivalence_n512_u2", e["seed"], e["nfft"], e["n_rec"], e["m"], e["wave"],
+                u=e["u"], real_mode=True)
+    case.checks += ["accuracy record"]
+    beats = case.n_rec
+    for magnitudes in ([REAL_PEAK, 1000, 10], [REAL_PEAK // 4, 300]):
+        targets = scattered_targets(case, 3, magnitudes)
+        case.pri(case.pack(case.real_noise(beats) + case.real_echo(beats, targets)))
+    return case
+
+
+def real_equivalence_n512_u2_complex():
+    """The converted records of the real case, rounded to 16 bits, in complex mode with M = 0."""
+    e = EQUIVALENCE
+    real = real_equivalence_n512_u2()
+    case = Case("real_equivalence_n512_u2_complex", e["seed"], e["nfft"], e["nfft"], 0, e["wave"],
+                u=e["u"])
+    case.replica = real.replica
+    case.checks += ["accuracy record"]
+    length = len(real.replica)
+    for pri in split_beats(real.beats):
+        converted = np.zeros((e["nfft"], CHANNELS), dtype=complex)
+        for channel in range(CHANNELS):
+            record = ff.build_record(pri[:, channel], e["m"], e["n_rec"], e["nfft"], e["u"], length, False)
+            converted[:, channel] = ff.convert_record(record)
+        peak = max(np.abs(converted.real).max(), np.abs(converted.imag).max())
+        assert peak < 32767.5, "converted record past 16 bits"
+        case.pri(converted)
+    return case
+
+
+def split_beats(beats):
+    pris = []
+    for tuser, _, row in beats:
+        if tuser:
+            pris.append([])
+        pris[-1].append(row)
+    return [np.array(p) for p in pris]
+
+
+# Blind-range gain of the ZMF window
+def zmf_gain_n512_u2():
+    case = Case("zmf_gain_n512_u2", 901, 512, 500, 80, "tutorial", u=2, zmf=True)
+    u, m = case.u, case.m
+    pulse_u = waveform(case.wave, u)
+    case.gain = ff.gain_table(pulse_u, case.pulse, case.n_rec, m, u)
+    blind, central, rows = ff.zmf_gains(pulse_u, case.pulse, case.n_rec, m, u)
+    _, first = ff.received_matrix(case.pulse, case.n_rec, m)
+    case.checks += ["accuracy record", "gain_table"]
+
+    # Blind bins whose correction fits the table, one point target per record at the bin's best range
+    usable = [i for i in range(u * m) if case.gain[i] < ff.GAIN_MAX and blind[i] >= central[i % u] / 64]
+    picks = case.rng.choice(usable, 3 * CHANNELS, replace=False)
+    beats = case.n_rec
+    for pri in range(3):
+        targets = []
+        for channel in range(CHANNELS):
+            index = int(picks[pri * CHANNELS + channel])
+            start = first + int(np.argmax(np.abs(rows[index]) ** 2))
+            amplitude = case.random_amplitude(TARGET_PEAK)
+            targets.append([(start, amplitude)])
+            case.checks.append(f"blind {pri} {channel} {index} {start} {float(amplitude.real)!r} "
+                               f"{float(amplitude.imag)!r}")
+        case.pri(case.echo(beats, targets))
+    add_clean_pri(case, 3)
+    return case
+
+
 CASES = {
     "tutorial_n500_m80_u1": tutorial_n500_m80_u1,
     "noise_mf_u1": noise_mf_u1,
@@ -231,6 +466,15 @@ CASES = {
     "accuracy_n4096_u1": accuracy_n4096_u1,
     "accuracy_mmax_u1": accuracy_mmax_u1,
     "dc_nyquist_u1": dc_nyquist_u1,
+    **accuracy_sizes(),
+    **dynamic_sizes(),
+    "noise_zmf_u1": noise_zmf_u1,
+    "noise_umf_u8": noise_umf_u8,
+    "tutorial_n500_m80_u8": tutorial_n500_m80_u8,
+    "real_accuracy_n1024_u2": real_accuracy_n1024_u2,
+    "real_equivalence_n512_u2": real_equivalence_n512_u2,
+    "real_equivalence_n512_u2_complex": real_equivalence_n512_u2_complex,
+    "zmf_gain_n512_u2": zmf_gain_n512_u2,
 }
 
 

@@ -166,3 +166,97 @@ def test_committed_case(tmp_path, capsys, name):
     assert check_case.main(["--model-dump", os.path.join(CASES, name), str(dump)]) == 0
     status, out = run(capsys, os.path.join(CASES, name), dump)
     assert status == 0, "\n".join(out)
+
+
+# Real and complex pair, dynamic range and blind-range gain
+@pytest.fixture(scope="module")
+def extra(tmp_path_factory):
+    out = tmp_path_factory.mktemp("extra")
+    names = ("real_equivalence_n512_u2", "real_equivalence_n512_u2_complex", "dynamic_range_n256",
+             "zmf_gain_n512_u2")
+    gen_cases.main(["--out", str(out), *names])
+    for name in names:
+        assert check_case.main(["--model-dump", str(out / name), str(out / f"{name}.dump")]) == 0
+    return out
+
+
+def pair(extra, capsys, real_dump):
+    return run_args(capsys, [str(extra / "real_equivalence_n512_u2_complex"),
+                             str(extra / "real_equivalence_n512_u2_complex.dump"),
+                             "--pair", str(extra / "real_equivalence_n512_u2"), real_dump])
+
+
+def run_args(capsys, argv):
+    status = check_case.main(argv)
+    return status, capsys.readouterr().out.strip().splitlines()
+
+
+def test_pair_passes_with_a_dump_beside(extra, capsys):
+    status, out = pair(extra, capsys, "real_equivalence_n512_u2.dump")
+    assert status == 0, "\n".join(out)
+    assert any(line.startswith("PASS  real and complex") for line in out)
+
+
+def test_pair_offset_fails(extra, tmp_path, capsys):
+    lines = (extra / "real_equivalence_n512_u2.dump").read_text().splitlines()
+    for k in range(0, len(lines), 3):
+        corrupt_value(lines, k, 256)
+    status, out = pair(extra, capsys, str(write(tmp_path, lines)))
+    assert status != 0
+    assert any(line.startswith("FAIL  real and complex") for line in out)
+
+
+def test_pair_needs_the_converted_input(extra, tmp_path, capsys):
+    case = tmp_path / "complex"
+    shutil.copytree(extra / "real_equivalence_n512_u2_complex", case)
+    lines = (case / "input.txt").read_text().splitlines()
+    words = lines[3].split()
+    words[3] = str(int(words[3]) + 1)
+    lines[3] = " ".join(words)
+    (case / "input.txt").write_text("\n".join(lines) + "\n")
+    status, out = run_args(capsys, [str(case), str(extra / "real_equivalence_n512_u2_complex.dump"),
+                                    "--pair", str(extra / "real_equivalence_n512_u2"),
+                                    str(extra / "real_equivalence_n512_u2.dump")])
+    assert status != 0
+
+
+def test_weak_target_off_fails(extra, tmp_path, capsys):
+    case = extra / "dynamic_range_n256"
+    weak = [line.split() for line in (case / "checks.txt").read_text().splitlines() if line.startswith("weak")]
+    pri, channel, start = (int(w) for w in weak[0][1:4])
+    width = 256
+    model = check_case.Model(str(case))
+    index = list(model.records()).index((pri, channel))
+    lines = (extra / "dynamic_range_n256.dump").read_text().splitlines()
+    row = index * width + start
+    words = lines[row].split()
+    words[4], words[5] = (str(round(int(w) * 10 ** (0.25 / 20))) for w in words[4:6])
+    lines[row] = " ".join(words)
+    status, out = run(capsys, case, write(tmp_path, lines))
+    assert status != 0
+    assert any(line.startswith("FAIL  weak target") for line in out)
+
+
+def test_gain_table_checks(extra, tmp_path, capsys):
+    case = tmp_path / "gain"
+    shutil.copytree(extra / "zmf_gain_n512_u2", case)
+    status, out = run(capsys, case, extra / "zmf_gain_n512_u2.dump")
+    assert status == 0, "\n".join(out)
+    entries = (case / "gain.txt").read_text().split()
+    entries[100] = str(int(entries[100]) + 1)
+    (case / "gain.txt").write_text("\n".join(entries) + "\n")
+    status, out = run(capsys, case, extra / "zmf_gain_n512_u2.dump")
+    assert any(line.startswith("FAIL  gain table") for line in out)
+
+
+def test_blind_bins_scaled_fail(extra, tmp_path, capsys):
+    lines = (extra / "zmf_gain_n512_u2.dump").read_text().splitlines()
+    records = len(lines) // 1000
+    for r in range(records):
+        for k in range(160):
+            words = lines[r * 1000 + k].split()
+            words[4], words[5] = (str(round(int(w) * 1.02)) for w in words[4:6])
+            lines[r * 1000 + k] = " ".join(words)
+    status, out = run(capsys, extra / "zmf_gain_n512_u2", write(tmp_path, lines))
+    assert status != 0
+    assert any(line.startswith("FAIL  corrected blind-range gain") for line in out)

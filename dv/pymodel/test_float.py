@@ -267,3 +267,35 @@ def test_frame_pris():
     samples = np.arange(13, dtype=complex).reshape(-1, 1)
     pris = ff.frame_pris(tuser, tlast, samples, 3)
     assert [p[:, 0].real.tolist() for p in pris] == [[0, 1, 2], [4, 5, 6], [9, 10], [11], [12]]
+
+
+# Real-mode record and the blind-range gain
+def test_convert_record_is_appendix_b():
+    rng = np.random.default_rng(12)
+    words = noise(rng, 32)
+    y = ff.convert_record(words)
+    assert np.allclose(y.real, words.real, atol=1e-12)
+    assert np.allclose(ff.complex_to_real(y), ff.interleave(words), atol=1e-12)
+
+
+@pytest.mark.parametrize("u", [1, 2])
+def test_zmf_rows_match_engine(u):
+    nfft, n, m = 64, 60, 12
+    a = chirp(m)
+    alpha_u = chirp(m, u)
+    matrix, _ = ff.received_matrix(a, n, m)
+    engine = ff.engine_rows(alpha_u, nfft, u, m, n, True) @ matrix
+    rows, _ = ff.zmf_response_rows(alpha_u, a, n, m, u, u * (m + 1))
+    assert np.allclose(rows, engine[:u * (m + 1)], atol=1e-10)
+
+
+def test_gain_table_restores_central_gain():
+    n, m, u = 64, 12, 2
+    a, alpha_u = chirp(m), chirp(m, u)
+    table = ff.gain_table(alpha_u, a, n, m, u)
+    blind, central, _ = ff.zmf_gains(alpha_u, a, n, m, u)
+    fits = table < ff.GAIN_MAX
+    corrected = blind[fits] * (table[fits] / 4096.0) ** 2 / np.tile(central, m)[fits]
+    assert fits.sum() > m
+    assert np.allclose(corrected, 1, atol=1e-3)
+    assert np.all(blind[~fits] < np.tile(central, m)[~fits] / 255)
