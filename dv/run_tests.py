@@ -109,7 +109,7 @@ def main():
 
     runs = read_list(args.list)
     if args.only:
-        runs = [r for r in runs if re.search(args.only, f"{r[1]}.{r[2]}")]
+        runs = [r for r in runs if re.search(args.only, f"{r[1]}.{r[2]}.{r[3]}")]
     if any(r[6] for r in runs) and not args.random_start:
         sys.exit("a run asks for a random start but no --random-start options were given")
     known = read_known(args.known)

@@ -76,6 +76,9 @@ package fbk_tb_pkg;
     rand bit          zmf;
     rand bit [7:0]    ch_mask;
     int unsigned      pri_cycles = 100000;
+    bit               real_mode;
+    int unsigned      gate_start;
+    int unsigned      gate_len;
 
     constraint c_sizes {
       nfft_log2 inside {[8:12]};
@@ -112,13 +115,17 @@ package fbk_tb_pkg;
       return $countones(ch_mask);
     endfunction
 
-    // Shortest PRI_CYCLES that passes the compute budget in complex mode
+    // Shortest PRI_CYCLES that passes the compute budget on each side
+    function int unsigned budget_inverse();
+      return (20 * (longint'(num_ch()) * upsample() * nfft() + 16384) + 18) / 19;
+    endfunction
+
+    function int unsigned budget_forward();
+      return (longint'(num_ch()) * ((1 + real_mode) * nfft() + FWD_HOLD + upsample() * nfft()) + 1) / 2;
+    endfunction
+
     function int unsigned budget();
-      longint unsigned inverse_side;
-      longint unsigned forward_side;
-      inverse_side = (20 * (longint'(num_ch()) * upsample() * nfft() + 16384) + 18) / 19;
-      forward_side = (longint'(num_ch()) * (nfft() + FWD_HOLD + upsample() * nfft()) + 1) / 2;
-      return (inverse_side > forward_side) ? inverse_side : forward_side;
+      return (budget_inverse() > budget_forward()) ? budget_inverse() : budget_forward();
     endfunction
 
     // Blind-range gain entries the ZMF window needs
@@ -157,8 +164,9 @@ package fbk_tb_pkg;
     endfunction
 
     function string sprint();
-      return $sformatf("N_fft %0d U %0d L_u %0d M %0d N_rec %0d %s mask %02h", nfft(), upsample(), l_u, m,
-                       n_rec, zmf ? string'("ZMF") : string'("MF"), ch_mask);
+      return $sformatf("N_fft %0d U %0d L_u %0d M %0d N_rec %0d %s%s mask %02h", nfft(), upsample(), l_u, m,
+                       n_rec, zmf ? string'("ZMF") : string'("MF"), real_mode ? string'(" real") : string'(""),
+                       ch_mask);
     endfunction
   endclass
 
@@ -246,7 +254,9 @@ package fbk_tb_pkg;
     GEN_DC,
     GEN_NYQUIST,
     GEN_TARGETS,
-    GEN_UNIFORM
+    GEN_UNIFORM,
+    GEN_REAL_TONE,
+    GEN_REAL_NOISE
   } gen_kind_e;
 
   class fbk_chan_gen;
@@ -294,6 +304,16 @@ package fbk_tb_pkg;
         GEN_UNIFORM: begin
           xi = rand_signed(int'(amp));
           xq = rand_signed(int'(amp));
+        end
+
+        // Real mode: samples 2t and 2t+1 of one ADC in the low and high half
+        GEN_REAL_TONE: begin
+          xi = amp * $cos(2.0 * PI * freq * real'(2 * t) + phase);
+          xq = amp * $cos(2.0 * PI * freq * real'(2 * t + 1) + phase);
+        end
+        GEN_REAL_NOISE: begin
+          xi = rms * gauss();
+          xq = rms * gauss();
         end
         GEN_TARGETS: begin
           foreach (delay[j]) begin
@@ -412,6 +432,7 @@ package fbk_tb_pkg;
     bit          done;
     bit          cut;  // lost to a reset
     longint unsigned aw_cycle;
+    longint unsigned b_cycle;
 
     // Beats as AWLEN says, WLAST on the last
     function void add_beats(bit [63:0] beat_data[$], int unsigned gap_pct);
@@ -433,6 +454,9 @@ package fbk_tb_pkg;
     bit              busy;
     bit              started;
     longint unsigned last_start;
+    bit              hold;           // keeps the next TUSER beat back while set
+    bit              tuser_pending;  // a TUSER beat is due at tuser_due or soon after
+    longint unsigned tuser_due;
 
     function new(virtual fbk_axis_in_if vif);
       this.vif = vif;
@@ -469,9 +493,12 @@ package fbk_tb_pkg;
 
     task drive_pri(fbk_pri pri);
       bit taken;
+      tuser_pending = pri.beats.size() > 0 && pri.beats[0].tuser;
+      tuser_due = (started && last_start + pri.spacing > cycle) ? last_start + pri.spacing : cycle;
       while (started && cycle < last_start + pri.spacing && !abort) step();
       foreach (pri.beats[b]) begin
         repeat (pri.beats[b].gap) step();
+        if (b == 0) while (hold && !abort) step();
         if (abort) break;
         vif.tdata = pri.beats[b].tdata;
         vif.tuser = pri.beats[b].tuser;
@@ -487,6 +514,14 @@ package fbk_tb_pkg;
           step();
         end while (!taken && !abort);
         idle();
+        if (b == 0) tuser_pending = 0;
+
+        // The next PRI may follow at once
+        if (b + 8 >= pri.beats.size() && pending.size() > 0 && pending[0].beats.size() > 0 &&
+            pending[0].beats[0].tuser) begin
+          tuser_pending = 1;
+          tuser_due = (last_start + pending[0].spacing > cycle) ? last_start + pending[0].spacing : cycle;
+        end
       end
     endtask
 
@@ -714,6 +749,7 @@ package fbk_tb_pkg;
             b = b_queue.pop_front();
             b.bresp = vif.bresp;
             b.bid = vif.bid;
+            b.b_cycle = cycle;
             b.done = 1;
           end
         end
@@ -737,6 +773,10 @@ package fbk_tb_pkg;
   class fbk_axis_in_monitor;
     virtual fbk_axis_in_if vif;
     int unsigned beats;
+    bit [15:0]   next_seq;
+    bit [15:0]   current;
+    bit          open;
+    longint unsigned tlast_cycle[int];
 
     function new(virtual fbk_axis_in_if vif);
       this.vif = vif;
@@ -748,6 +788,17 @@ package fbk_tb_pkg;
       if (vif.tvalid && vif.tready) begin
         model.axis_beat(vif.tdata, vif.tuser, vif.tlast);
         beats++;
+
+        // PRI sequence numbers as the engine counts them, for latency figures
+        if (vif.tuser) begin
+          current = next_seq;
+          next_seq++;
+          open = 1;
+        end
+        if (open && vif.tlast) begin
+          tlast_cycle[current] = cycle;
+          open = 0;
+        end
       end
     endfunction
   endclass
@@ -843,6 +894,7 @@ package fbk_tb_pkg;
     out_beat_t   seen[$];
     longint unsigned beats;
     longint unsigned last_beat_cycle;
+    longint unsigned seq_last_cycle[int];
     int unsigned sat_beats;
     int          dump_fd;
 
@@ -869,6 +921,7 @@ package fbk_tb_pkg;
       seen.push_back(beat);
       beats++;
       last_beat_cycle = cycle;
+      seq_last_cycle[int'(beat.tuser[18:3])] = cycle;
       if (beat.tuser[19]) sat_beats++;
       if (dump_fd != 0)
         $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d", beat.tuser[2:0], beat.tuser[18:3], beat.tuser[19],
@@ -1058,6 +1111,8 @@ package fbk_tb_pkg;
       in_drv.idle();
       axi_drv.idle();
       model.reset();
+      in_mon.next_seq = 0;
+      in_mon.open = 0;
       in_drv.clear();
       axi_drv.clear();
       axi_mon.clear();
@@ -1087,6 +1142,7 @@ package fbk_tb_pkg;
     fbk_env      env;
     fbk_stim     stim;
     int unsigned default_gap_pct = 10;
+    bit [15:0]   gain_values[$];
 
     function new(fbk_env env, longint unsigned watchdog = 5_000_000);
       this.env = env;
@@ -1174,8 +1230,10 @@ package fbk_tb_pkg;
     task write_regset(fbk_cfg cfg);
       write(REG_SH_M, cfg.m);
       write(REG_SH_NREC, cfg.n_rec);
-      write(REG_SH_MODE, {30'd0, cfg.zmf, 1'b0});
+      write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
       write(REG_SH_CHMASK, cfg.ch_mask);
+      write(REG_SH_GATE_ST, cfg.gate_start);
+      write(REG_SH_GATE_LEN, cfg.gate_len);
       write(REG_SH_PRI_CYC, cfg.pri_cycles);
     endtask
 
@@ -1235,12 +1293,16 @@ package fbk_tb_pkg;
       load_replica_range(replica, 0, (replica.length() + 1) / 2);
     endtask
 
-    // Random gains, a quarter of them exactly one, four entries to a beat
+    // Random gains, a quarter of them exactly one, four entries to a beat,
+    // unless a case gave its own table
     task load_gain(int unsigned entries);
       bit [63:0] data[$];
       bit [63:0] beat;
-      repeat ((entries + 3) / 4) begin
-        for (int e = 0; e < 4; e++) beat[16*e+:16] = ($urandom_range(3) == 0) ? GAIN_UNITY : $urandom_range(65535);
+      for (int b = 0; b < (entries + 3) / 4; b++) begin
+        for (int e = 0; e < 4; e++) begin
+          if (gain_values.size() > 0) beat[16*e+:16] = (4 * b + e < gain_values.size()) ? gain_values[4*b+e] : GAIN_UNITY;
+          else beat[16*e+:16] = ($urandom_range(3) == 0) ? GAIN_UNITY : $urandom_range(65535);
+        end
         data.push_back(beat);
       end
       load_table(GAIN_BASE, data, 0, data.size());
@@ -2061,7 +2123,9 @@ package fbk_tb_pkg;
       int unsigned pris_read;
       int          vi;
       int          vq;
+      bit          gain_from_file;
 
+      gain_from_file = 1'b0;
       if (!$value$plusargs("CASE=%s", dir)) $fatal(1, "file_case needs +CASE=dir");
       if ($value$plusargs("DUMP=%s", dump)) begin
         env.out_mon.dump_fd = $fopen(dump, "w");
@@ -2087,12 +2151,23 @@ package fbk_tb_pkg;
           "pri_cycles": cfg.pri_cycles = value;
           "num_pri": num_pri = value;
           "backpressure_pct": bp_pct = value;
+          "real_mode": cfg.real_mode = value[0];
+          "gain_table": gain_from_file = value[0];
           default: $fatal(1, "unknown key %s in %s/config.txt", key, dir);
         endcase
       end
       $fclose(fd);
       info($sformatf("file_case %s: %s, PRI_CYCLES %0d, %0d PRIs, %0d%% backpressure", dir, cfg.sprint(),
                      cfg.pri_cycles, num_pri, bp_pct));
+
+      // Gain table of the case
+      if (gain_from_file) begin
+        fd = open_file({dir, "/gain.txt"});
+        while ($fscanf(fd, "%d", value) == 1) gain_values.push_back(16'(value));
+        $fclose(fd);
+        if (gain_values.size() != cfg.gain_entries())
+          $fatal(1, "gain.txt has %0d entries, U*M is %0d", gain_values.size(), cfg.gain_entries());
+      end
 
       // Replica
       replica = new();

@@ -5,6 +5,7 @@ module tb_top;
 
   import fbk_pkg::*;
   import fbk_tb_pkg::*;
+  import fbk_tb_feature_pkg::*;
 
   // 533 MHz
   localparam realtime HALF_PERIOD = 0.938ns;
@@ -80,6 +81,7 @@ module tb_top;
     env = new(sys, axis_in, axis_out, apb, axi);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     test = create_test(name, env);
+    if (test == null) test = create_feature_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("test %s, watchdog at %0d cycles", name, env.watchdog);
     test.run();

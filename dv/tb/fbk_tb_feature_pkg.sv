@@ -1,0 +1,1521 @@
+// Top-level tests of UMF, real mode, swaps, ABORT, budget, gain table, noise, interrupts and reset
+package fbk_tb_feature_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import fbk_pkg::*;
+  import fbk_model_pkg::*;
+  import fbk_tb_pkg::*;
+
+  // Helpers shared by the feature tests
+  class fbk_feature_test extends fbk_test;
+    bit polling;
+    longint unsigned ready_seen[2];
+    bit [31:0]       poll_status;
+    bit              poll_fresh;
+    int unsigned     ready_seq[2];
+
+    function new(fbk_env env, longint unsigned watchdog = 20_000_000);
+      super.new(env, watchdog);
+    endfunction
+
+    // Random legal sizes for one N_fft and U
+    task random_sizes(fbk_cfg cfg, int unsigned n, int unsigned u, bit zmf, bit real_mode = 0,
+                      bit [7:0] mask = 8'hFF, int unsigned max_l_u = 16384);
+      if (!cfg.randomize() with {
+            nfft_log2 == n;
+            u_log2 == u;
+            zmf == local::zmf;
+            ch_mask == mask;
+            l_u <= max_l_u;
+          })
+        $fatal(1, "no legal configuration for N_fft %0d U %0d", 1 << n, 1 << u);
+      cfg.real_mode = real_mode;
+      check(cfg.legal(), $sformatf("random configuration %s is legal", cfg.sprint()));
+    endtask
+
+    // STATUS read back to back, so that the model sees every slot transition before the next PRI start.
+    // Close to a PRI start the TUSER beat is held until one read has completed, because the model takes a
+    // read that completes in the cycle of a PRI start as seeing the start. A transition in the two cycles
+    // between that read and the TUSER beat can still reach the model late.
+    task start_poller();
+      bit [31:0] status;
+      read_status(status);
+      ready_seen = '{0, 0};
+      ready_seq = '{0, 0};
+      polling = 1;
+      fork
+        begin
+          bit [31:0] status;
+          while (polling) begin
+            if (env.in_drv.tuser_pending && env.in_drv.tuser_due <= cycle + 12) begin
+              env.in_drv.hold = 1;
+              read_status(status);
+              wait_cycles(1);
+              env.in_drv.hold = 0;
+              poll_status = status;
+              poll_fresh = 1;
+              note_ready(status);
+              while (env.in_drv.tuser_pending && polling) wait_cycles(1);
+              wait_cycles(2);
+              continue;
+            end
+            read_status(status);
+            poll_status = status;
+            poll_fresh = 1;
+            note_ready(status);
+          end
+        end
+      join_none
+    endtask
+
+    function void note_ready(bit [31:0] status);
+      for (int s = 0; s < 2; s++)
+        if (slot_state(status, s) == SLOT_READY && ready_seen[s] == 0) begin
+          ready_seen[s] = cycle;
+          ready_seq[s] = env.in_mon.next_seq;
+        end
+    endfunction
+
+    task stop_poller();
+      polling = 0;
+      wait_cycles(8);
+    endtask
+
+    task wait_state(int unsigned slot, int unsigned state, output longint unsigned seen,
+                    input int unsigned timeout = 4000000);
+      bit [31:0]       status;
+      longint unsigned start;
+      start = cycle;
+      forever begin
+        if (polling) begin
+          poll_fresh = 0;
+          while (!poll_fresh) wait_cycles(1);
+          status = poll_status;
+        end else begin
+          read_status(status);
+        end
+        if (slot_state(status, slot) == state) break;
+        if (cycle - start > timeout) begin
+          check(0, $sformatf("slot %0d reaches state %0d within %0d cycles, STATUS %08h", slot, state, timeout,
+                             status));
+          break;
+        end
+      end
+      seen = cycle;
+    endtask
+
+    // Active slot as seen by the poller
+    task wait_active(int unsigned slot, output bit [31:0] status);
+      longint unsigned start;
+      start = cycle;
+      forever begin
+        poll_fresh = 0;
+        while (!poll_fresh) wait_cycles(1);
+        status = poll_status;
+        if (status[0] && status[2] == slot) break;
+        if (cycle - start > 4000000) begin
+          check(0, $sformatf("slot %0d becomes active, STATUS %08h", slot, status));
+          break;
+        end
+      end
+    endtask
+
+    // Gain entries into the shadow slot, four to a beat
+    task load_gain_values(bit [15:0] gains[$], int unsigned first_beat = 0, int unsigned last_beat = 0);
+      bit [63:0] data[$];
+      bit [63:0] beat;
+      for (int unsigned b = 0; b < (gains.size() + 3) / 4; b++) begin
+        beat = '0;
+        for (int e = 0; e < 4; e++) if (4 * b + e < gains.size()) beat[16*e+:16] = gains[4*b+e];
+        data.push_back(beat);
+      end
+      if (last_beat == 0) last_beat = data.size();
+      load_table(GAIN_BASE, data, first_beat, last_beat);
+    endtask
+
+    function void random_gains(int unsigned entries, ref bit [15:0] gains[$]);
+      gains.delete();
+      for (int unsigned i = 0; i < entries; i++) begin
+        case ($urandom_range(5))
+          0: gains.push_back(16'h0000);
+          1: gains.push_back(16'hFFFF);
+          2: gains.push_back(GAIN_UNITY);
+          default: gains.push_back($urandom_range(65535));
+        endcase
+      end
+    endfunction
+
+    // Sizes, registers and replica into the shadow slot, then the waveform commit
+    task commit_wave(fbk_cfg cfg, fbk_replica replica, output bit err, input bit with_gain = 1);
+      bit [31:0] status;
+      if (polling) begin
+        poll_fresh = 0;
+        while (!poll_fresh) wait_cycles(1);
+      end else begin
+        read_status(status);
+      end
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      if (with_gain && cfg.gain_entries() > 0) load_gain(cfg.gain_entries());
+      command(CMD_WAVE_COMMIT, err);
+    endtask
+
+    function fbk_replica chirp(int unsigned l_u);
+      fbk_replica r;
+      r = new();
+      r.make_chirp(l_u, real'($urandom_range(32767, 8000)), 0.3 + 0.6 * uniform01(), l_u / 8);
+      return r;
+    endfunction
+
+    // Latency from a PRI's TLAST to its last output beat
+    function longint latency(int seq);
+      if (!env.in_mon.tlast_cycle.exists(seq) || !env.out_mon.seq_last_cycle.exists(seq)) return -1;
+      return longint'(env.out_mon.seq_last_cycle[seq]) - longint'(env.in_mon.tlast_cycle[seq]);
+    endfunction
+
+    task expect_irq(int unsigned bit_index, bit value, string what);
+      bit [31:0] data;
+      read(REG_IRQ_STATUS, data);
+      check(data[bit_index] == value, $sformatf("%s: IRQ_STATUS %03h bit %0d is %0d", what, data, bit_index,
+                                                value));
+    endtask
+  endclass
+
+  // U = 2, 4 and 8 over a spread of sizes, MF and ZMF
+  class fbk_test_umf_sizes extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      int unsigned pick[$];
+      int unsigned n;
+      bit [7:0]    mask;
+      bit          zmf;
+      for (int unsigned u = 1; u <= 3; u++) begin
+        pick.delete();
+        for (n = 8; n + u <= 14 && n <= 12; n++) pick.push_back(n);
+        pick.shuffle();
+        while (pick.size() > 3) void'(pick.pop_back());
+
+        // N_fft 256 with U 8 always, for the corner case
+        if (u == 3 && !(8 inside {pick})) pick[0] = 8;
+        foreach (pick[i]) begin
+          n = pick[i];
+          zmf = $urandom_range(1);
+          mask = (n + u >= 13) ? 8'(1 << $urandom_range(7)) | 8'(1 << $urandom_range(7)) : 8'($urandom_range(255, 1));
+          cfg = new();
+          random_sizes(cfg, n, u, zmf, 0, mask);
+          replica = random_replica(cfg.l_u);
+          info($sformatf("umf_sizes: %s", cfg.sprint()));
+          run_config(cfg, replica, 2);
+        end
+      end
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Real-input split at several sizes: mixed data, DC, Nyquist and a clipped full-scale tone
+  class fbk_test_real_mode extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    function void levels(bit nyquist);
+      int level[8] = '{0, 1, -1, 32767, -32768, 1000, -12345, 20000};
+      foreach (stim.gen[c]) begin
+        stim.gen[c] = new();
+        stim.gen[c].kind = GEN_DC;
+        stim.gen[c].level_i = level[c];
+        stim.gen[c].level_q = nyquist ? -level[c] : level[c];
+      end
+    endfunction
+
+    function void clipped_tone(fbk_cfg cfg);
+      foreach (stim.gen[c]) begin
+        stim.gen[c] = new();
+        stim.gen[c].kind = GEN_REAL_TONE;
+        stim.gen[c].amp = 32767.0 * (1.0 + 0.2 * c);
+        stim.gen[c].freq = real'($urandom_range(2 * cfg.nfft() - 1)) / real'(4 * cfg.nfft()) + 0.013 * c;
+        stim.gen[c].phase = 2.0 * PI * uniform01();
+      end
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      int unsigned spacing;
+      int unsigned sizes[4][3] = '{'{8, 3, 0}, '{10, 1, 1}, '{12, 0, 0}, '{11, 2, 0}};
+      bit [31:0]   sat;
+      foreach (sizes[i]) begin
+        cfg = new();
+        if (i == 2) begin
+          cfg.set(12, 0, $urandom_range(2000, 1), 0, 4096);
+          cfg.real_mode = 1;
+        end else begin
+          random_sizes(cfg, sizes[i][0], sizes[i][1], sizes[i][2], 1);
+        end
+        replica = (i % 2) ? chirp(cfg.l_u) : random_replica(cfg.l_u);
+        spacing = spacing_for(cfg, 0);
+        cfg.pri_cycles = spacing;
+        info($sformatf("real_mode: %s", cfg.sprint()));
+        setup_wave(cfg, replica);
+        if (i != 2) begin
+          stim.randomize_mix(replica, cfg.n_rec);
+          send_pris(cfg, 1, spacing);
+        end
+        if (i != 1) begin
+          levels(0);
+          send_pris(cfg, 1, spacing);
+          levels(1);
+          send_pris(cfg, 1, spacing);
+        end
+        clipped_tone(cfg);
+        send_pris(cfg, 1, spacing);
+        drain();
+      end
+      read(REG_CNT_SAT, sat);
+      check(sat == env.out_mon.sat_beats, $sformatf("CNT_SAT %0d, saturated bins seen %0d", sat, env.out_mon.sat_beats));
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Waveform and register commits while PRIs run
+  class fbk_test_swap_traffic extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg_a;
+      fbk_cfg      cfg_b;
+      fbk_cfg      cfg_s;
+      fbk_replica  rep_a;
+      fbk_replica  rep_b;
+      fbk_replica  rep_s;
+      fbk_cfg      cfg_c;
+      fbk_replica  rep_c;
+      int unsigned seq_s;
+      bit          err;
+      bit [31:0]   status;
+      bit [31:0]   data;
+      int unsigned spacing;
+      int unsigned old_slot;
+      int unsigned new_slot;
+      longint unsigned seen;
+      longint unsigned last_out;
+      int unsigned seq_ready;
+
+      // Real mode at N_fft 4096 runs at the forward side's limit, so PRIs overlap and the swap
+      // always meets old records in flight.
+      cfg_a = new();
+      cfg_a.set(12, 0, $urandom_range(1000, 100), 0, 4096);
+      cfg_a.real_mode = 1;
+      cfg_b = new();
+      random_sizes(cfg_b, 10, 2, 0, 0, 8'hFF);
+      spacing = (cfg_a.budget() > cfg_b.budget()) ? cfg_a.budget() : cfg_b.budget();
+      spacing += 1000;
+      cfg_a.pri_cycles = spacing;
+      cfg_b.pri_cycles = spacing;
+      rep_a = chirp(cfg_a.l_u);
+      rep_b = random_replica(cfg_b.l_u);
+      info($sformatf("swap_traffic: A %s, B %s, PRIs every %0d cycles", cfg_a.sprint(), cfg_b.sprint(), spacing));
+      setup_wave(cfg_a, rep_a);
+      old_slot = 0;
+      new_slot = 1;
+
+      info("swap_traffic: load and commit B under traffic, N_fft and U change");
+      stim.randomize_mix(rep_a, 4096);
+      send_pris(cfg_a, 2, spacing);
+      wait_cycles(spacing / 2);
+      start_poller();
+      send_pris(cfg_a, 8, spacing);
+      commit_wave(cfg_b, rep_b, err);
+      check(!err, "waveform commit of B under traffic accepted");
+
+      info("swap_traffic: requests while the commit is pending");
+      command(CMD_WAVE_COMMIT, err);
+      check(err, "second waveform commit while pending refused");
+      expect_cause(CAUSE_PENDING);
+      command(CMD_REG_COMMIT, err);
+      check(err, "register commit while pending refused");
+      expect_cause(CAUSE_PENDING);
+      write_reg(REG_SH_NFFT, 9, err);
+      check(err, "SH_NFFT write refused while the shadow slot is busy");
+      write_reg(REG_SH_U, 1, err);
+      check(err, "SH_U write refused while the shadow slot is busy");
+
+      // The swap comes at the first PRI start after READY, with the previous PRI still in flight
+      while (ready_seen[new_slot] == 0) wait_cycles(16);
+      seq_ready = ready_seq[new_slot];
+      wait_active(new_slot, status);
+      check(env.in_mon.next_seq == seq_ready + 1, $sformatf("swap at the first PRI start after READY: %0d PRI starts between",
+                                                          env.in_mon.next_seq - seq_ready));
+      check(slot_state(status, old_slot) == SLOT_RETIRED, $sformatf("old slot RETIRED with records in flight, STATUS %08h",
+                                                                    status));
+      expect_irq(IRQ_SWAP_DONE, 1, "SWAP_DONE after the swap");
+      wait_state(old_slot, SLOT_FREE, seen);
+      wait_input_done();
+      stop_poller();
+      drain();
+      read(REG_ACT_WAVE, data);
+      check(data[3:0] == 10 && data[5:4] == 2, $sformatf("ACT_WAVE %08h after the swap", data));
+
+      info("swap_traffic: register commit under traffic takes effect at the next PRI start");
+      cfg_b.m = cfg_b.m / 2;
+      cfg_b.ch_mask = 8'h3C;
+      cfg_b.gate_start = $urandom_range(200);
+      cfg_b.gate_len = $urandom_range(2000);
+      stim.randomize_mix(rep_b, cfg_b.n_rec);
+      send_pris(cfg_b, 3, spacing);
+      wait_cycles(spacing + spacing / 3);
+      write_regset(cfg_b);
+      command(CMD_REG_COMMIT, err);
+      check(!err, "register commit under traffic accepted");
+      expect_reg(REG_ACT_CHMASK, 8'hFF, "ACT_CHMASK before the next PRI start");
+      drain();
+      expect_reg(REG_ACT_CHMASK, 8'h3C, "ACT_CHMASK after the next PRI start");
+      expect_reg(REG_ACT_M, cfg_b.m, "ACT_M after the next PRI start");
+
+      info("swap_traffic: small window in a 16,384-bin frame, then an immediate reload of its slot");
+      cfg_s = new();
+      cfg_s.set(12, 2, $urandom_range(401, 200), 0, 100, 0, 8'h03);
+      check(cfg_s.legal(), $sformatf("%s is legal", cfg_s.sprint()));
+      cfg_s.pri_cycles = cfg_s.budget();
+      cfg_c = new();
+      random_sizes(cfg_c, 8, 1, 0, 0, 8'hFF, 200);
+      cfg_c.pri_cycles = cfg_s.pri_cycles;
+      rep_s = random_replica(cfg_s.l_u);
+      rep_c = random_replica(cfg_c.l_u);
+      setup_wave(cfg_s, rep_s);
+      stim.randomize_mix(rep_s, cfg_s.n_rec);
+      send_pris(cfg_s, 1, cfg_s.pri_cycles);
+      drain();
+      wait_state(1, SLOT_FREE, seen);
+
+      // C is committed while the first of two close PRIs runs, so its frame goes between them and the
+      // swap meets the second PRI's records in flight.
+      start_poller();
+      seq_s = env.in_mon.next_seq;
+      send_pris(cfg_s, 1, cfg_s.pri_cycles);
+      send_pris(cfg_s, 1, 25000);
+      while (!env.in_mon.tlast_cycle.exists(seq_s)) wait_cycles(16);
+      commit_wave(cfg_c, rep_c, err);
+      check(!err, "waveform commit of C between two small-window PRIs accepted");
+      send_pris(cfg_c, 1, 30000);
+      wait_input_done();
+      wait_active(1, status);
+      check(slot_state(status, 0) == SLOT_RETIRED, $sformatf("small-window slot RETIRED with records in flight, STATUS %08h",
+                                                             status));
+      info($sformatf("swap_traffic: PRI %0d TLAST at %0d, swap seen at %0d", seq_s + 1,
+                     env.in_mon.tlast_cycle.exists(seq_s + 1) ? env.in_mon.tlast_cycle[seq_s + 1] : 0, cycle));
+      wait_state(0, SLOT_FREE, seen);
+      last_out = env.out_mon.seq_last_cycle.exists(seq_s + 1) ? env.out_mon.seq_last_cycle[seq_s + 1] : 0;
+      info($sformatf("swap_traffic: slot 0 FREE at cycle %0d, last small-window output beat so far at cycle %0d", seen,
+                     last_out));
+      check(last_out != 0 && seen > last_out && seen - last_out >= 15000,
+            "slot 0 stays RETIRED until the last frame has left egress");
+      rep_s = random_replica(cfg_s.l_u);
+      commit_wave(cfg_s, rep_s, err);
+      check(!err, "immediate reload and commit of slot 0 accepted");
+      for (int q = seq_s; q < seq_s + 3; q++)
+        info($sformatf("swap_traffic: PRI %0d TLAST %0d last output %0d", q,
+                       env.in_mon.tlast_cycle.exists(q) ? env.in_mon.tlast_cycle[q] : 0,
+                       env.out_mon.seq_last_cycle.exists(q) ? env.out_mon.seq_last_cycle[q] : 0));
+      wait_state(0, SLOT_READY, seen);
+      send_pris(cfg_s, 2, cfg_s.pri_cycles);
+      wait_input_done();
+      wait_state(1, SLOT_FREE, seen);
+      stop_poller();
+      drain();
+      read_status(status);
+      check(status[2] == 0 && slot_state(status, 0) == SLOT_ACTIVE && slot_state(status, 1) == SLOT_FREE,
+            $sformatf("STATUS %08h after the reload", status));
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // ABORT of a waveform frame in the inverse, of a READY slot, and with nothing pending
+  class fbk_test_abort_frame extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  rep_old;
+      fbk_replica  rep_new;
+      bit          err;
+      bit [31:0]   status;
+      bit [31:0]   data;
+      longint unsigned start;
+      longint unsigned seen;
+      longint unsigned compute_time;
+      real         fraction[3] = '{0.2, 0.4, 0.6};
+      int unsigned held;
+
+      cfg = new();
+      cfg.set(12, 2, $urandom_range(300, 100), 10, 1000, 0, 8'h01);
+      check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+      cfg.pri_cycles = cfg.budget();
+
+      // Duration of an undisturbed computation
+      rep_old = random_replica(cfg.l_u);
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(rep_old);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "first waveform commit accepted");
+      start = cycle;
+      wait_state(0, SLOT_READY, seen);
+      compute_time = seen - start;
+      info($sformatf("abort_frame: computation of %s takes %0d cycles", cfg.sprint(), compute_time));
+      stim.randomize_mix(rep_old, cfg.n_rec);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+
+      held = 0;
+      foreach (fraction[i]) begin
+        rep_old = random_replica(cfg.l_u);
+        rep_new = random_replica(cfg.l_u);
+        load_replica(rep_old);
+        command(CMD_WAVE_COMMIT, err);
+        check(!err, "waveform commit to be aborted accepted");
+        start = cycle;
+        wait_cycles(int'(fraction[i] * compute_time));
+        command(CMD_ABORT, err);
+        check(!err, "ABORT accepted");
+        read_status(status);
+        info($sformatf("abort_frame: ABORT at %0.1f of the computation, slot 1 state %0d", fraction[i],
+                       slot_state(status, 1)));
+        if (slot_state(status, 1) == SLOT_COMPUTING) begin
+          held++;
+          if (held == 1) begin
+            command(CMD_WAVE_COMMIT, err);
+            check(err, "waveform commit while the aborted frame drains refused");
+            expect_cause(CAUSE_SLOT_BUSY);
+          end
+        end
+
+        // Reload and commit as soon as the slot is FREE
+        wait_state(1, SLOT_FREE, seen);
+        read(REG_CAUSE, data);
+        info($sformatf("abort_frame: CAUSE %0d once the aborted slot is FREE", data));
+        load_replica(rep_new);
+        command(CMD_WAVE_COMMIT, err);
+        check(!err, "commit of the new replica accepted");
+        wait_state(1, SLOT_READY, seen);
+        read(REG_SLOT1_EU_LO, data);
+        check(data == rep_new.energy() % (64'd1 << 32), $sformatf("SLOT1_EU_LO %08h is the new replica's energy", data));
+
+        // The next PRI swaps, and its records show the new spectrum bit for bit
+        send_pris(cfg, 1, cfg.pri_cycles);
+        drain();
+        wait_state(0, SLOT_FREE, seen);
+
+        // Swap back so that slot 1 is the shadow slot again for the next try
+        load_replica(rep_new);
+        command(CMD_WAVE_COMMIT, err);
+        check(!err, "commit back into slot 0 accepted");
+        wait_state(0, SLOT_READY, seen);
+        send_pris(cfg, 1, cfg.pri_cycles);
+        drain();
+        wait_state(1, SLOT_FREE, seen);
+      end
+      check(held > 0, $sformatf("an ABORT met a waveform frame in flight (%0d of 3 tries)", held));
+
+      info("abort_frame: ABORT of a READY slot");
+      load_replica(rep_old);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "waveform commit accepted");
+      wait_state(1, SLOT_READY, seen);
+      command(CMD_ABORT, err);
+      check(!err, "ABORT of a READY slot accepted");
+      read_status(status);
+      check(slot_state(status, 1) == SLOT_FREE && !status[1], $sformatf("READY slot FREE at once, STATUS %08h", status));
+
+      info("abort_frame: ABORT with nothing pending");
+      command(CMD_ABORT, err);
+      check(!err, "ABORT with nothing pending completes without error");
+      read_status(data);
+      check(data == status, $sformatf("STATUS %08h unchanged by ABORT with nothing pending, was %08h", data, status));
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // COMMIT during the W beats of a long replica burst
+  class fbk_test_commit_mid_burst extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg       cfg;
+      fbk_replica   replica;
+      fbk_axi_burst b;
+      fbk_axi_burst b_next;
+      bit           err;
+      bit           watching;
+      int unsigned  awready_high;
+      int unsigned  wait_cycles_seen;
+      longint unsigned done_cycle;
+      int unsigned  first;
+
+      cfg = new();
+      cfg.set(10, 1, 1000, 100, 600);
+      check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+      cfg.pri_cycles = cfg.budget();
+      replica = random_replica(cfg.l_u);
+      write_sizes(cfg);
+      write_regset(cfg);
+      first = (cfg.l_u + 1) / 2 - 256;
+      load_replica_range(replica, 0, first);
+
+      // Last 256 beats in one slow burst
+      b = replica_burst(replica, first, 256);
+      foreach (b.gap[i]) b.gap[i] = 2;
+      env.axi_drv.aw_queue.push_back(b);
+      while (b.aw_cycle == 0 && !b.cut) wait_cycles(1);
+      wait_cycles(200);
+      b_next = replica_burst(replica, 0, 4);
+      env.apb_drv.max_idle = 0;
+      watching = 1;
+      awready_high = 0;
+      wait_cycles_seen = 0;
+      fork
+        begin
+          command(CMD_WAVE_COMMIT, err);
+          watching = 0;
+        end
+        begin
+          wait_cycles(3);
+          env.axi_drv.aw_queue.push_back(b_next);
+        end
+        begin
+          // AWREADY is watched from the second cycle of the access phase
+          while (!(env.apb_vif.psel && env.apb_vif.penable)) @(negedge env.sys.clk_i);
+          @(negedge env.sys.clk_i);
+          while (watching && !env.apb_vif.pready) begin
+            wait_cycles_seen++;
+            if (env.axi_vif.awready) awready_high++;
+            @(negedge env.sys.clk_i);
+          end
+        end
+      join
+      done_cycle = env.apb_drv.done_cycle;
+      env.apb_drv.max_idle = 2;
+      while (!b_next.done && !b_next.cut) wait_cycles(1);
+      info($sformatf("commit_mid_burst: COMMIT waited %0d cycles, B at %0d, COMMIT done at %0d, next AW at %0d",
+                     wait_cycles_seen, b.b_cycle, done_cycle, b_next.aw_cycle));
+      check(b.done && b.bresp == RESP_OKAY, "long burst ends with OKAY");
+      check(wait_cycles_seen > 100, "PREADY held low while the burst's W beats run");
+      check(done_cycle >= b.b_cycle, "COMMIT completes after the burst's B response");
+      check(awready_high == 0, $sformatf("AWREADY low while the COMMIT waits (%0d cycles high)", awready_high));
+      check(b_next.aw_cycle >= done_cycle, "next burst's AW taken only after the COMMIT");
+      check(!err, "commit with the whole replica accepted");
+      wait_slot(0, SLOT_READY);
+      stim.randomize_mix(replica, cfg.n_rec);
+      send_pris(cfg, 2, cfg.pri_cycles);
+      drain();
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Compute budget at the mission point and one cycle below each side
+  class fbk_test_budget extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task try_commit(fbk_cfg cfg, fbk_replica replica, bit expect_ok, string what);
+      bit      err;
+      longint unsigned seen;
+      int unsigned slot;
+      shadow_slot(slot);
+      commit_wave(cfg, replica, err);
+      check(err == !expect_ok, $sformatf("%s: %s at PRI_CYCLES %0d %s", what, cfg.sprint(), cfg.pri_cycles,
+                                         expect_ok ? "accepted" : "refused"));
+      if (!expect_ok) begin
+        expect_cause(CAUSE_BUDGET);
+        return;
+      end
+      if (err) return;
+      wait_state(slot, SLOT_READY, seen);
+      command(CMD_ABORT, err);
+      wait_state(slot, SLOT_FREE, seen);
+    endtask
+
+    task try_reg_commit(fbk_cfg cfg, bit expect_ok, string what);
+      bit err;
+      write_regset(cfg);
+      command(CMD_REG_COMMIT, err);
+      check(err == !expect_ok, $sformatf("%s: register commit at PRI_CYCLES %0d %s", what, cfg.pri_cycles,
+                                         expect_ok ? "accepted" : "refused"));
+      if (expect_ok) command(CMD_ABORT, err);
+      else expect_cause(CAUSE_BUDGET);
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_cfg      probe_cfg;
+      fbk_replica  replica;
+      int unsigned inverse_min;
+      int unsigned forward_min;
+
+      // Mission point: 8 channels, N_fft 2,048, U 8, real mode, PRI_CYCLES 159,900
+      cfg = new();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.real_mode = 1;
+      cfg.pri_cycles = 159900;
+      replica = chirp(cfg.l_u);
+      inverse_min = cfg.budget_inverse();
+      forward_min = cfg.budget_forward();
+      info($sformatf("budget: mission point needs %0d cycles on the inverse side and %0d on the forward side",
+                     inverse_min, forward_min));
+      check(inverse_min == 155217, $sformatf("inverse-side minimum %0d, 155,217 by the formula", inverse_min));
+      try_commit(cfg, replica, 1, "mission point");
+      cfg.pri_cycles = inverse_min;
+      try_commit(cfg, replica, 1, "inverse side at its limit");
+      cfg.pri_cycles = inverse_min - 1;
+      try_commit(cfg, replica, 0, "inverse side one cycle short");
+
+      // Register commits against an active slot of the mission sizes
+      probe_cfg = new();
+      probe_cfg.set(11, 3, 800, 80, 2000, 0, 8'h01);
+      probe_cfg.real_mode = 1;
+      probe_cfg.pri_cycles = 159900;
+      setup_wave(probe_cfg, replica);
+      stim.randomize_mix(replica, probe_cfg.n_rec);
+      send_pris(probe_cfg, 1, probe_cfg.pri_cycles);
+      drain();
+      cfg.pri_cycles = 159900;
+      try_reg_commit(cfg, 1, "mission point");
+      cfg.pri_cycles = inverse_min;
+      try_reg_commit(cfg, 1, "inverse side at its limit");
+      cfg.pri_cycles = inverse_min - 1;
+      try_reg_commit(cfg, 0, "inverse side one cycle short");
+      cfg.real_mode = 0;
+      cfg.pri_cycles = cfg.budget();
+      try_reg_commit(cfg, 1, "complex mode at its limit");
+      cfg.pri_cycles = cfg.budget() - 1;
+      try_reg_commit(cfg, 0, "complex mode one cycle short");
+
+      // N_fft 4,096 with U 1 in real mode: only the forward side fails one cycle short
+      cfg = new();
+      cfg.set(12, 0, 500, 0, 4096);
+      cfg.real_mode = 1;
+      replica = chirp(cfg.l_u);
+      inverse_min = cfg.budget_inverse();
+      forward_min = cfg.budget_forward();
+      info($sformatf("budget: %s needs %0d cycles on the inverse side and %0d on the forward side", cfg.sprint(),
+                     inverse_min, forward_min));
+      check(forward_min == 65792 && inverse_min < forward_min - 1, "forward side binds");
+      cfg.pri_cycles = forward_min;
+      try_commit(cfg, replica, 1, "forward side at its limit");
+      cfg.pri_cycles = forward_min - 1;
+      try_commit(cfg, replica, 0, "forward side one cycle short, inverse side met");
+      cfg.real_mode = 0;
+      cfg.pri_cycles = cfg.budget();
+      try_commit(cfg, replica, 1, "complex mode at its limit");
+      cfg.pri_cycles = cfg.budget() - 1;
+      try_commit(cfg, replica, 0, "complex mode one cycle short");
+    endtask
+  endclass
+
+  // Blind-range gain table: values, GAIN_LEN and a table with a hole
+  class fbk_test_gain_table extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      bit [15:0]   gains[$];
+      bit          err;
+      longint unsigned seen;
+      int unsigned sizes[2][2] = '{'{9, 2}, '{10, 3}};
+      int unsigned slot;
+
+      foreach (sizes[i]) begin
+        cfg = new();
+        if (!cfg.randomize() with {
+              nfft_log2 == sizes[i][0];
+              u_log2 == sizes[i][1];
+              zmf == 1;
+              ch_mask == 8'hFF;
+              m >= 16;
+              l_u <= 600;
+            })
+          $fatal(1, "no ZMF configuration");
+        cfg.pri_cycles = cfg.budget();
+        replica = random_replica(cfg.l_u);
+        random_gains(cfg.gain_entries(), gains);
+        gains[0] = 16'hFFFF;
+        gains[gains.size() - 1] = 16'h0000;
+        info($sformatf("gain_table: %s with %0d gain entries", cfg.sprint(), gains.size()));
+        shadow_slot(slot);
+
+        // One beat short of U*M entries
+        write_sizes(cfg);
+        write_regset(cfg);
+        load_replica(replica);
+        if (gains.size() > 4) begin
+          load_gain_values(gains, 0, (gains.size() + 3) / 4 - 1);
+          command(CMD_WAVE_COMMIT, err);
+          check(err, "waveform commit with a short gain table refused");
+          expect_cause(CAUSE_GAIN_LEN);
+        end
+        load_gain_values(gains);
+        command(CMD_WAVE_COMMIT, err);
+        check(!err, "waveform commit with the whole gain table accepted");
+        wait_state(slot, SLOT_READY, seen);
+
+        // Targets in the blind range and mixed data
+        stim.randomize_mix(replica, cfg.m);
+        send_pris(cfg, 2, cfg.pri_cycles);
+        drain();
+      end
+
+      info("gain_table: a gain table with a hole is refused");
+      shadow_slot(slot);
+      cfg.set(10, 3, cfg.l_u, cfg.m, cfg.n_rec, 1);
+      write_sizes(cfg);
+      load_replica(replica);
+      load_gain_values(gains);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "commit accepted");
+      wait_state(slot, SLOT_READY, seen);
+
+      // Bursts refused while the slot is READY, then ABORT frees it and only the later part lands
+      begin
+        fbk_axi_burst b;
+        bit [63:0]    data[$];
+        data.push_back(64'h0001_0002_0003_0004);
+        data.push_back(64'h0005_0006_0007_0008);
+        b = table_burst(GAIN_BASE, data, 0, 2);
+        env.axi_drv.write(b);
+        check(b.bresp == RESP_SLVERR, "gain burst to a READY slot refused");
+      end
+      command(CMD_ABORT, err);
+      wait_state(slot, SLOT_FREE, seen);
+      load_replica(replica);
+      load_gain_values(gains, 2, (gains.size() + 3) / 4);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, "waveform commit with a hole at the start of the gain table refused");
+      expect_cause(CAUSE_GAIN_LEN);
+      load_gain_values(gains, 0, 2);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, "gain table still short: the earlier bursts started past the loaded length");
+      expect_cause(CAUSE_GAIN_LEN);
+      load_gain_values(gains);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "waveform commit after the whole gain table accepted");
+      wait_state(slot, SLOT_READY, seen);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Noise estimator registers, gates, backpressure, swaps and the NOISE_LO capture
+  class fbk_test_noise_est extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Every channel's four words, each read checked by the model and against its published record
+    task read_noise(fbk_cfg cfg, string what);
+      bit [31:0] word[4];
+      wide_t     sum;
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int w = 0; w < 4; w++) read(REG_NOISE_BASE + 16 * c + 4 * w, word[w]);
+        sum = {word[2][13:0], word[1], word[0]};
+        if (cfg.ch_mask[c]) begin
+          check(sum == env.model.noise_sum[c] && word[3] == env.model.noise_count[c],
+                $sformatf("%s: channel %0d noise sum %0h count %0d, model %0h count %0d", what, c, sum, word[3],
+                          env.model.noise_sum[c], env.model.noise_count[c]));
+        end
+      end
+    endtask
+
+    task run_gate(fbk_cfg cfg, fbk_replica replica, int unsigned start, int unsigned len, string what);
+      bit err;
+      cfg.gate_start = start;
+      cfg.gate_len = len;
+      write_regset(cfg);
+      command(CMD_REG_COMMIT, err);
+      check(!err, $sformatf("%s: register commit accepted", what));
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      wait_cycles(20);
+      read_noise(cfg, what);
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_cfg      cfg_b;
+      fbk_replica  replica;
+      fbk_replica  rep_b;
+      bit [31:0]   first[4];
+      bit [31:0]   word;
+      bit          err;
+      int unsigned frame;
+
+      cfg = new();
+      random_sizes(cfg, 9, 1, 0, 0, 8'hFF, 600);
+      cfg.pri_cycles = cfg.budget() * 2;
+      cfg.gate_start = cfg.upsample() * cfg.m + 10;
+      cfg.gate_len = 100;
+      replica = random_replica(cfg.l_u);
+      frame = cfg.upsample() * cfg.n_rec;
+      setup_wave(cfg, replica);
+      foreach (stim.gen[c]) begin
+        stim.gen[c] = new();
+        stim.gen[c].kind = GEN_NOISE;
+        stim.gen[c].rms = 4.0 * (1 << (2 * c));
+      end
+      info($sformatf("noise_est: %s", cfg.sprint()));
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      wait_cycles(20);
+      expect_irq(IRQ_NOISE_READY, 1, "NOISE_READY after the first records");
+      read_noise(cfg, "gate in the window");
+
+      info("noise_est: NOISE_READY clears and rises again");
+      write(REG_IRQ_STATUS, 32'd1 << IRQ_NOISE_READY);
+      expect_irq(IRQ_NOISE_READY, 0, "NOISE_READY cleared");
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      wait_cycles(20);
+      expect_irq(IRQ_NOISE_READY, 1, "NOISE_READY after the next records");
+
+      info("noise_est: NOISE_LO captures the other words of its channel");
+      for (int w = 0; w < 4; w++) read(REG_NOISE_BASE + 16 * 3 + 4 * w, first[w]);
+      read(REG_NOISE_BASE + 16 * 3, word);
+      stim.gen[3].rms = 3000.0;
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      wait_cycles(20);
+      for (int w = 1; w < 4; w++) begin
+        read(REG_NOISE_BASE + 16 * 3 + 4 * w, word);
+        check(word == first[w], $sformatf("noise word %0d holds the captured %08h after a new record, read %08h", w,
+                                          first[w], word));
+      end
+      read(REG_NOISE_BASE + 16 * 3, word);
+      read(REG_NOISE_BASE + 16 * 3 + 4, word);
+      check(word != first[1], $sformatf("new record's NOISE_MID %08h differs from the captured one", word));
+      read_noise(cfg, "after the capture");
+
+      info("noise_est: gates");
+      run_gate(cfg, replica, 0, 0, "empty gate");
+      run_gate(cfg, replica, frame, 500, "gate past the window");
+      run_gate(cfg, replica, 0, 16384, "full window");
+      run_gate(cfg, replica, 0, cfg.upsample() * cfg.m + 5, "gate ending just past the blanked bins");
+      run_gate(cfg, replica, frame - 3, 20, "gate over the last bins");
+
+      info("noise_est: backpressure");
+      env.out_mon.bp_pct = 40;
+      cfg.pri_cycles = spacing_for(cfg, 40);
+      run_gate(cfg, replica, $urandom_range(frame / 2), $urandom_range(frame, 1), "random gate under backpressure");
+      env.out_mon.bp_pct = 0;
+
+      info("noise_est: across a waveform swap with a new gate");
+      cfg_b = new();
+      random_sizes(cfg_b, 10, 0, 0, 0, 8'hA5, 800);
+      cfg_b.pri_cycles = cfg.pri_cycles > cfg_b.budget() ? cfg.pri_cycles : cfg_b.budget();
+      cfg_b.gate_start = cfg_b.m + 7;
+      cfg_b.gate_len = 333;
+      rep_b = random_replica(cfg_b.l_u);
+      send_pris(cfg, 2, cfg_b.pri_cycles);
+      start_poller();
+      commit_wave(cfg_b, rep_b, err);
+      check(!err, "waveform commit with a new gate accepted");
+      while (ready_seen[1] == 0) wait_cycles(16);
+      send_pris(cfg_b, 2, cfg_b.pri_cycles);
+      wait_input_done();
+      stop_poller();
+      drain();
+      wait_cycles(20);
+      read_noise(cfg_b, "after the swap");
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Every interrupt cause, its clear, its enable and irq_o
+  class fbk_test_irq_causes extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task clear_all();
+      write(REG_IRQ_STATUS, 32'h7FF);
+    endtask
+
+    // Status bit set by its event, irq_o only with the enable, cleared by W1C
+    task observe(int unsigned bit_index, string name);
+      bit [31:0] data;
+      wait_cycles(4);
+      read(REG_IRQ_STATUS, data);
+      check(data[bit_index], $sformatf("%s sets IRQ_STATUS bit %0d (%03h)", name, bit_index, data));
+      write(REG_IRQ_ENABLE, 0);
+      wait_cycles(2);
+      check(env.sys.irq === 1'b0, $sformatf("irq_o low with %s set but not enabled", name));
+      write(REG_IRQ_ENABLE, 32'd1 << bit_index);
+      wait_cycles(2);
+      check(env.sys.irq === 1'b1, $sformatf("irq_o high with %s set and enabled", name));
+      write(REG_IRQ_STATUS, 32'd1 << bit_index);
+      wait_cycles(2);
+      read(REG_IRQ_STATUS, data);
+      check(!data[bit_index], $sformatf("%s cleared by writing one", name));
+      check(env.sys.irq === 1'b0, $sformatf("irq_o low after %s cleared", name));
+      write(REG_IRQ_ENABLE, 0);
+    endtask
+
+    // Stray beat and IRQ_STATUS clear in one clock cycle: the event must win
+    task same_cycle_framing();
+      bit [31:0] data;
+      bit [31:0] count;
+      bit [31:0] count_after;
+      read(REG_CNT_FRAMING, count);
+      while (env.apb_drv.requests.size() != 0 || !env.in_drv.idle_now()) wait_cycles(1);
+      wait_cycles(4);
+      @(posedge env.sys.clk_i);
+      #0.1;
+      env.apb_vif.psel = 1'b1;
+      env.apb_vif.penable = 1'b0;
+      env.apb_vif.pwrite = 1'b1;
+      env.apb_vif.paddr = REG_IRQ_STATUS;
+      env.apb_vif.pwdata = 32'd1 << IRQ_FRAMING;
+      env.apb_vif.pstrb = 4'hF;
+      @(posedge env.sys.clk_i);
+      #0.1;
+      env.apb_vif.penable = 1'b1;
+      env.in_vif.tdata = {8{32'h0001_0001}};
+      env.in_vif.tuser = 1'b0;
+      env.in_vif.tlast = 1'b0;
+      env.in_vif.tvalid = 1'b1;
+      @(negedge env.sys.clk_i);
+      check(env.apb_vif.pready === 1'b1 && env.in_vif.tready === 1'b1, "clear and stray beat in one cycle");
+      @(posedge env.sys.clk_i);
+      #0.1;
+      env.apb_drv.idle();
+      env.in_drv.idle();
+
+      // The model applies the clear after the beat of the same cycle, and the interface says the event wins
+      env.model.irq_val[IRQ_FRAMING] = 1'b1;
+      read(REG_IRQ_STATUS, data);
+      check(data[IRQ_FRAMING], $sformatf("FRAMING event in the cycle of its clear wins, IRQ_STATUS %03h", data));
+      read(REG_CNT_FRAMING, count_after);
+      check(count_after == count + 1, "stray beat counted");
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_cfg      cfg_b;
+      fbk_replica  replica;
+      fbk_replica  full;
+      fbk_axi_burst b;
+      bit [63:0]   data[$];
+      bit [15:0]   gains[$];
+      bit          err;
+      bit [31:0]   value;
+      longint unsigned seen;
+
+      info("irq_causes: nothing set after reset");
+      read(REG_IRQ_STATUS, value);
+      check(value == 0, $sformatf("IRQ_STATUS %03h after reset", value));
+      check(env.sys.irq === 1'b0, "irq_o low after reset");
+
+      cfg = new();
+      cfg.set(10, 0, 512, 300, 800, 1);
+      check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+      cfg.pri_cycles = cfg.budget();
+      stim.set_all(GEN_ZERO);
+
+      info("irq_causes: DROP_INACTIVE");
+      send_pris(cfg, 1, 0);
+      wait_input_done();
+      observe(IRQ_DROP_INACTIVE, "DROP_INACTIVE");
+
+      info("irq_causes: REFUSED_WRITE");
+      write_reg(REG_ID, 0, err);
+      observe(IRQ_REFUSED_WRITE, "REFUSED_WRITE");
+
+      info("irq_causes: WLAST");
+      b = new();
+      repeat (4) data.push_back({$urandom, $urandom});
+      b.add_beats(data, 0);
+      b.len = 5;
+      env.axi_drv.write(b);
+      observe(IRQ_WLAST, "WLAST");
+
+      info("irq_causes: COMMIT_REFUSED");
+      cfg_b = new();
+      cfg_b.set(10, 0, 512, 300, 800, 1, 8'h00);
+      write_regset(cfg_b);
+      write_sizes(cfg_b);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, "commit with an empty channel mask refused");
+      observe(IRQ_COMMIT_REFUSE, "COMMIT_REFUSED");
+
+      info("irq_causes: SHADOW_READY");
+      full = new();
+      full.make_const(cfg.l_u, 32767, 32767);
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(full);
+      gains.delete();
+      repeat (cfg.gain_entries()) gains.push_back(16'hFFFF);
+      load_gain_values(gains);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "waveform commit accepted");
+      wait_state(0, SLOT_READY, seen);
+      observe(IRQ_SHADOW_READY, "SHADOW_READY");
+
+      info("irq_causes: SWAP_DONE, SATURATION, NOISE_READY");
+      stim.set_all(GEN_DC);
+      foreach (stim.gen[c]) begin
+        stim.gen[c].level_i = 32767;
+        stim.gen[c].level_q = 32767;
+      end
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      observe(IRQ_SWAP_DONE, "SWAP_DONE");
+      check(env.out_mon.sat_beats > 0, "full-scale DC with gain 16 in the blind range saturates");
+      observe(IRQ_SATURATION, "SATURATION");
+      observe(IRQ_NOISE_READY, "NOISE_READY");
+
+      info("irq_causes: FRAMING and SHORT_PRI");
+      send_pri(stim.make_pri(10, cfg.pri_cycles));
+      wait_input_done();
+      drain();
+      observe(IRQ_SHORT_PRI, "SHORT_PRI");
+      send_pri(stim.make_pri(1, 0, 0, 0));
+      wait_input_done();
+      observe(IRQ_FRAMING, "FRAMING");
+
+      info("irq_causes: DROP_OVERRUN");
+      env.sb.allow_drops = 1;
+      default_gap_pct = 0;
+      send_pris(cfg, 6, cfg.n_rec + 20);
+      drain(.quiet(20000));
+      env.sb.flush_drops();
+      observe(IRQ_DROP_OVERRUN, "DROP_OVERRUN");
+      env.sb.allow_drops = 0;
+
+      info("irq_causes: event in the cycle of its clear");
+      send_pri(stim.make_pri(1, 0, 0, 0));
+      wait_input_done();
+      wait_cycles(4);
+      same_cycle_framing();
+    endtask
+  endclass
+
+  // Reset alone in mid-traffic on each port, first-cycle accesses, and the table master left running
+  class fbk_test_reset_ports extends fbk_test_reset_traffic;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task expect_clean();
+      bit [31:0] status;
+      bit [31:0] value;
+      read(REG_STATUS, status);
+      check(status == 0, $sformatf("STATUS %08h after reset, both slots FREE and nothing active", status));
+      read(REG_IRQ_ENABLE, value);
+      check(value == 0, "IRQ_ENABLE clear after reset");
+    endtask
+
+    // One AXI beat driven by hand
+    task w_beat(bit [63:0] data, bit last);
+      bit taken;
+      env.axi_vif.wdata = data;
+      env.axi_vif.wstrb = 8'hFF;
+      env.axi_vif.wlast = last;
+      env.axi_vif.wvalid = 1'b1;
+      do begin
+        @(negedge env.sys.clk_i);
+        taken = env.axi_vif.wready && env.sys.rst_ni;
+        @(posedge env.sys.clk_i);
+        #0.1;
+      end while (!taken);
+      env.axi_vif.wvalid = 1'b0;
+      env.axi_vif.wlast = 1'b0;
+    endtask
+
+    task aw_beat(fbk_axi_burst b);
+      bit taken;
+      env.axi_vif.awid = b.id;
+      env.axi_vif.awaddr = b.addr;
+      env.axi_vif.awlen = b.len;
+      env.axi_vif.awsize = 3;
+      env.axi_vif.awburst = BURST_INCR;
+      env.axi_vif.awvalid = 1'b1;
+      do begin
+        @(negedge env.sys.clk_i);
+        taken = env.axi_vif.awready;
+        @(posedge env.sys.clk_i);
+        #0.1;
+      end while (!taken);
+      env.axi_vif.awvalid = 1'b0;
+      env.axi_drv.b_queue.push_back(b);
+    endtask
+
+    // Block reset while the table master keeps going
+    task reset_block_only();
+      env.sys.rst_ni = 1'b0;
+      env.model.reset();
+      env.in_mon.next_seq = 0;
+      env.in_mon.open = 0;
+      env.axi_mon.clear();
+      env.axi_drv.b_queue.delete();
+      env.out_mon.seen.delete();
+      env.sb.bin = 0;
+      repeat (5) @(posedge env.sys.clk_i);
+      #0.5;
+      env.sys.rst_ni = 1'b1;
+      repeat (2) @(posedge env.sys.clk_i);
+    endtask
+
+    task body();
+      fbk_cfg       cfg;
+      fbk_cfg       big;
+      fbk_replica   replica;
+      fbk_axi_burst b;
+      fbk_axi_burst b2;
+      fbk_axi_burst b3;
+      fbk_cfg       probe_cfg;
+      int unsigned  early;
+      bit [63:0]    words[$];
+      bit [63:0]    own[$];
+      bit           err;
+      bit [31:0]    lo;
+      bit [31:0]    hi;
+      longint       energy;
+      longint unsigned start;
+      longint unsigned seen;
+
+      cfg = new();
+      if (!cfg.randomize() with {
+            nfft_log2 == 9;
+            u_log2 == 1;
+            zmf == 0;
+            ch_mask == 8'hFF;
+            l_u <= 400;
+          })
+        $fatal(1, "no legal configuration");
+      cfg.pri_cycles = spacing_for(cfg, 20);
+      replica = random_replica(cfg.l_u);
+
+      info("reset_ports: mid-record on AXIS in and out and mid-burst on AXI4 at once");
+      setup_wave(cfg, replica);
+      env.out_mon.bp_pct = 20;
+      stim.randomize_mix(replica, cfg.n_rec);
+      send_pris(cfg, 3, cfg.pri_cycles);
+      start = cycle;
+      while (env.out_mon.beats < 8 * cfg.out_bins() + cfg.out_bins() / 3 && cycle - start < 2000000) wait_cycles(1);
+      b = replica_burst(replica, 0, 100);
+      foreach (b.gap[i]) b.gap[i] = 2;
+      env.axi_drv.aw_queue.push_back(b);
+      while (b.aw_cycle == 0 && !b.cut) wait_cycles(1);
+      wait_cycles(40);
+      check(env.in_drv.busy, "input PRI open at the reset");
+      env.reset(.settle(2));
+      first_cycle(replica);
+      expect_clean();
+      env.out_mon.bp_pct = 0;
+      cfg.pri_cycles = spacing_for(cfg, 0);
+      setup_wave(cfg, replica);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+
+      info("reset_ports: mid-computation of a waveform");
+      big = new();
+      big.set(12, 2, 300, 10, 1000, 0, 8'h01);
+      big.pri_cycles = big.budget();
+      write_sizes(big);
+      write_regset(big);
+      load_replica(random_replica(big.l_u));
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "waveform commit accepted");
+      wait_cycles(5000);
+      env.reset(.settle(2));
+      first_cycle(replica);
+      expect_clean();
+      setup_wave(cfg, replica);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+
+      // The table master is not reset: its leftover W beats become the next burst's data
+      info("reset_ports: block reset alone in mid-burst, table master left running");
+      env.reset(.settle(2));
+      b = new();
+      b.id = 1;
+      b.addr = 0;
+      b.len = 15;
+      for (int i = 0; i < 16; i++) words.push_back({$urandom, $urandom});
+      aw_beat(b);
+      for (int i = 0; i < 6; i++) w_beat(words[i], 0);
+      reset_block_only();
+
+      // Next burst: AW at sample 0, while the master still owes beats 6 to 15 of the cut burst
+      b2 = new();
+      b2.id = 2;
+      b2.addr = 0;
+      b2.len = 9;
+      early = 0;
+      fork
+        for (int i = 6; i < 16; i++) w_beat(words[i], i == 15);
+        begin
+          repeat (10) begin
+            @(negedge env.sys.clk_i);
+            if (env.axi_vif.wvalid && env.axi_vif.wready) early++;
+          end
+          aw_beat(b2);
+          b2.aw_cycle = cycle;
+        end
+      join
+      check(early == 0, $sformatf("no W beat taken after the reset before the next AW (%0d taken)", early));
+      info($sformatf("reset_ports: %0d W beats taken before the next AW, its AW at cycle %0d", early, b2.aw_cycle));
+      wait_cycles(200);
+      info($sformatf("reset_ports: second burst B %0d BRESP %0d", b2.done, b2.bresp));
+      check(b2.done && b2.bresp == RESP_OKAY, "burst after the reset ends with OKAY on the leftover beats");
+
+      // The master's own data for the second burst goes out under one more AW
+      b3 = new();
+      b3.id = 3;
+      b3.addr = 80;
+      b3.len = 9;
+      for (int i = 0; i < 10; i++) own.push_back({$urandom, $urandom});
+      fork
+        aw_beat(b3);
+        for (int i = 0; i < 10; i++) w_beat(own[i], i == 9);
+      join
+      wait_cycles(200);
+      check(b3.done, "third burst gets its B response");
+      env.axi_drv.idle();
+
+      // E_u of samples 0 to 39 shows which data landed where
+      energy = 0;
+      for (int i = 0; i < 10; i++)
+        for (int h = 0; h < 2; h++) begin
+          energy += longint'($signed(words[6+i][32*h+:16])) ** 2 + longint'($signed(words[6+i][32*h+16+:16])) ** 2;
+          energy += longint'($signed(own[i][32*h+:16])) ** 2 + longint'($signed(own[i][32*h+16+:16])) ** 2;
+        end
+      probe_cfg = new();
+      probe_cfg.set(9, 0, 40, 0, 512);
+      probe_cfg.pri_cycles = probe_cfg.budget();
+      write_sizes(probe_cfg);
+      write_regset(probe_cfg);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, "commit of the replica written after the cut accepted");
+      wait_slot(0, SLOT_READY);
+      read(REG_SLOT0_EU_LO, lo);
+      read(REG_SLOT0_EU_HI, hi);
+      info($sformatf("reset_ports: E_u %0d, expected %0d with the cut burst's leftover beats at sample 0",
+                     {hi[13:0], lo}, energy));
+      check({hi[13:0], lo} == energy, "leftover W beats of the cut burst were written as the next burst's data");
+    endtask
+  endclass
+
+  // Overload: the waveform frame still starts, and a frame in the gap does not delay records
+  class fbk_test_overload_wave extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_cfg      cfg_b;
+      fbk_replica  replica;
+      fbk_replica  rep_b;
+      bit          err;
+      longint unsigned start;
+      longint unsigned seen;
+      longint      lat;
+      longint      base_max;
+      longint      load_max;
+      int unsigned seq0;
+      int unsigned bound;
+
+      // Overload: PRIs as fast as the input allows, so a channel frame is always ready
+      cfg = new();
+      cfg.set(10, 1, 100, 40, 1000);
+      cfg.pri_cycles = cfg.budget();
+      replica = random_replica(cfg.l_u);
+      setup_wave(cfg, replica);
+      stim.randomize_mix(replica, cfg.n_rec);
+      env.sb.allow_drops = 1;
+      default_gap_pct = 0;
+      send_pris(cfg, 40, cfg.n_rec + 50);
+      wait_cycles(5 * cfg.n_rec);
+      cfg_b = new();
+      cfg_b.set(11, 2, 1500, 40, 1000);
+      cfg_b.pri_cycles = cfg_b.budget();
+      rep_b = random_replica(cfg_b.l_u);
+      start_poller();
+      commit_wave(cfg_b, rep_b, err);
+      check(!err, "waveform commit under overload accepted");
+      start = cycle;
+      while (ready_seen[1] == 0 && cycle - start < 4000000) wait_cycles(16);
+      bound = 2 * cfg.pri_cycles + 4 * cfg_b.nfft() * cfg_b.upsample() + 8 * cfg.nfft() * cfg.upsample() + 20000;
+      info($sformatf("overload_wave: READY %0d cycles after the commit under overload, bound %0d",
+                     ready_seen[1] - start, bound));
+      check(ready_seen[1] != 0 && ready_seen[1] - start <= bound, "waveform commit completes within the bound");
+      wait_input_done();
+      send_pris(cfg, 2, cfg_b.pri_cycles);
+      wait_input_done();
+      wait_state(0, SLOT_FREE, seen);
+      stop_poller();
+      drain(.quiet(30000));
+      env.sb.flush_drops();
+      env.sb.allow_drops = 0;
+      default_gap_pct = 10;
+      info($sformatf("overload_wave: %0d PRIs dropped under overload", env.sb.dropped_pris));
+
+      // Latency from TLAST to the last output beat, without and with a waveform load in the gap
+      cfg = new();
+      cfg.set(10, 1, 100, 40, 1000);
+      cfg.pri_cycles = cfg.budget();
+      cfg_b = new();
+      cfg_b.set(12, 2, 400, 40, 1000, 0, 8'h01);
+      cfg_b.pri_cycles = cfg.pri_cycles;
+      check(cfg_b.budget() <= cfg.pri_cycles, "second waveform fits the same PRI");
+      rep_b = random_replica(cfg_b.l_u);
+      setup_wave(cfg, replica);
+      seq0 = env.in_mon.next_seq;
+      send_pris(cfg, 4, cfg.pri_cycles);
+      drain();
+      wait_slot(1, SLOT_FREE);
+      base_max = 0;
+      for (int s = seq0 + 1; s < seq0 + 4; s++) begin
+        lat = latency(s);
+        info($sformatf("overload_wave: PRI %0d latency %0d cycles without a load", s, lat));
+        if (lat > base_max) base_max = lat;
+      end
+
+      // The commit comes in the gap after a PRI's last output
+      seq0 = env.in_mon.next_seq;
+      send_pris(cfg, 3, cfg.pri_cycles);
+      while (!env.out_mon.seq_last_cycle.exists(seq0) || env.model.expected.size() > 0) wait_cycles(16);
+      start_poller();
+      commit_wave(cfg_b, rep_b, err);
+      check(!err, "waveform commit in the gap accepted");
+      wait_input_done();
+      stop_poller();
+      drain();
+      load_max = 0;
+      for (int s = seq0 + 1; s < seq0 + 3; s++) begin
+        lat = latency(s);
+        info($sformatf("overload_wave: PRI %0d latency %0d cycles", s, lat));
+        if (lat > load_max) load_max = lat;
+      end
+      info($sformatf("overload_wave: TLAST to last output beat %0d cycles without a load, %0d with one, PRI %0d",
+                     base_max, load_max, cfg.pri_cycles));
+      check(base_max > 0 && load_max > 0 && load_max <= base_max + 64,
+            "a waveform frame started in the gap does not delay the next PRI's records");
+    endtask
+  endclass
+
+  // Mission point: latency per PRI and a long run under 5% backpressure
+  class fbk_test_mission_latency extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env, 40_000_000);
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      bit          err;
+      longint      lat;
+      longint      worst[2];
+      int unsigned seq0;
+      int unsigned num_pri;
+      int unsigned num_latency;
+      bit [31:0]   records;
+
+      if (!$value$plusargs("PRIS=%d", num_pri)) num_pri = 16;
+      if (!$value$plusargs("LATENCY_PRIS=%d", num_latency)) num_latency = 3;
+      cfg = new();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.pri_cycles = 159900;
+      replica = chirp(cfg.l_u);
+
+      for (int mode = 0; mode < 2; mode++) begin
+        cfg.real_mode = (mode == 0);
+        if (mode == 0) begin
+          setup_wave(cfg, replica);
+        end else begin
+          write_regset(cfg);
+          command(CMD_REG_COMMIT, err);
+          check(!err, "register commit to complex mode accepted");
+        end
+        stim.randomize_mix(replica, cfg.n_rec);
+        seq0 = env.in_mon.next_seq;
+        send_pris(cfg, num_latency + 1, cfg.pri_cycles);
+        drain();
+        worst[mode] = 0;
+        for (int s = seq0 + 1; s <= seq0 + num_latency; s++) begin
+          lat = latency(s);
+          check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d: TLAST to last output beat %0d cycles, within one PRI of %0d",
+                                                            s, lat, cfg.pri_cycles));
+          if (lat > worst[mode]) worst[mode] = lat;
+        end
+        info($sformatf("mission_latency: %s mode, TLAST to last output beat at most %0d cycles (%0.1f us), target %0d",
+                       mode ? "complex" : "real", worst[mode], real'(worst[mode]) / 533.0, cfg.pri_cycles));
+      end
+
+      // Throughput in real mode under 5% random output backpressure
+      cfg.real_mode = 1;
+      write_regset(cfg);
+      command(CMD_REG_COMMIT, err);
+      env.out_mon.bp_pct = 5;
+      stim.randomize_mix(replica, cfg.n_rec);
+      seq0 = env.sb.matched_records;
+      send_pris(cfg, num_pri, cfg.pri_cycles);
+      drain();
+      records = env.sb.matched_records - seq0;
+      info($sformatf("mission_latency: %0d PRIs under 5%% backpressure, %0d records", num_pri, records));
+      check(records == 8 * num_pri, $sformatf("no record dropped over %0d PRIs", num_pri));
+      expect_no_overrun();
+    endtask
+  endclass
+
+  function automatic fbk_test create_feature_test(string name, fbk_env env);
+    fbk_test_umf_sizes        umf_sizes;
+    fbk_test_real_mode        real_mode;
+    fbk_test_swap_traffic     swap_traffic;
+    fbk_test_abort_frame      abort_frame;
+    fbk_test_commit_mid_burst commit_mid_burst;
+    fbk_test_budget           budget;
+    fbk_test_gain_table       gain_table;
+    fbk_test_noise_est        noise_est;
+    fbk_test_irq_causes       irq_causes;
+    fbk_test_reset_ports      reset_ports;
+    fbk_test_overload_wave    overload_wave;
+    fbk_test_mission_latency  mission_latency;
+    case (name)
+      "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
+      "real_mode": begin real_mode = new(env); return real_mode; end
+      "swap_traffic": begin swap_traffic = new(env); return swap_traffic; end
+      "abort_frame": begin abort_frame = new(env); return abort_frame; end
+      "commit_mid_burst": begin commit_mid_burst = new(env); return commit_mid_burst; end
+      "budget": begin budget = new(env); return budget; end
+      "gain_table": begin gain_table = new(env); return gain_table; end
+      "noise_est": begin noise_est = new(env); return noise_est; end
+      "irq_causes": begin irq_causes = new(env); return irq_causes; end
+      "reset_ports": begin reset_ports = new(env); return reset_ports; end
+      "overload_wave": begin overload_wave = new(env); return overload_wave; end
+      "mission_latency": begin mission_latency = new(env); return mission_latency; end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
