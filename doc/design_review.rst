@@ -5,8 +5,7 @@ The architecture was reviewed against the requirements before design work
 started, by reviewers who worked concrete cases through it. A second review
 of the plan added cases R1 to R6. Each row gives the failing case, its
 severity, the fix that went into the design and the test or run that covers
-it. Tests are named as in the regression list (dv/tests/regress.txt), and a
-row says "no test yet" where none exists.
+it. Tests are named as in the regression list (dv/tests/regress.txt).
 
 Findings
 --------
@@ -29,14 +28,16 @@ Findings
      - Register values travel in the descriptor. A slot's count falls only
        when the record's whole frame has left egress. Count underflow is an
        assertion.
-     - Assertion in the scheduler. The swap-and-reload test is no test yet
+     - Count underflow assertion in the scheduler, swap_traffic (fails, see
+       the known issues)
    * - 2
      - Twiddle products rounded at the input LSB left an error floor that
        missed the dynamic-range and accuracy targets.
      - Critical
      - 12 fractional bits at the forward input, one spent per active stage.
        Twiddles with 18 fractional bits.
-     - tb_fwd (bit-exact). Dynamic-range and accuracy targets: no test yet
+     - tb_fwd, file_case accuracy and dynamic-range cases at every N_fft
+       and U
    * - 3
      - One bit of growth per radix-2 stage does not bound I and Q, so a
        clipped full-scale tone overflowed 28 bits.
@@ -49,28 +50,29 @@ Findings
      - Major
      - The record reader repeats the kept samples after N_rec (MF window
        fill). COMMIT checks that the fill fits.
-     - tutorial_n500_m80_u1, noise_mf_u1, mf_sizes
+     - file_case tutorial_n500_m80_u1 and u8, noise_mf_u1, noise_umf_u8,
+       mf_sizes
    * - 5
      - The budget counted inverse cycles only, and a waveform frame going
        first pushed the last bin past the next PRI.
      - Major
      - Latency counts read, forward, split and inverse. The waveform frame
        goes in the idle gap (see R5).
-     - No test yet
+     - mission_latency, overload_wave
    * - 6
      - Changing only M needed a full replica reload, and without it the
        pre-pass read the old spectrum as samples.
      - Major
      - Register sets are separate from slots. A waveform commit needs the
        replica loaded up to L_u since the slot was freed.
-     - commit_rules
+     - commit_rules, swap_traffic
    * - 7
      - A table burst in flight when COMMIT arrived was half written, and the
        slot computed from a mix of old and new samples.
      - Major
      - Bursts are accepted or refused whole at AW. COMMIT holds PREADY low
        until every accepted burst has its B response, with AWREADY low.
-     - No test yet
+     - commit_mid_burst
    * - 8
      - An all-zero or never-written replica gave E_u = 0, and the slot went
        active.
@@ -84,27 +86,27 @@ Findings
      - Major
      - A waveform frame that has waited 2·PRI_CYCLES takes the next frame
        boundary.
-     - No test yet
+     - overload_wave
    * - 10
      - A reset of the block alone in mid-burst lost the AW, and the master's
        remaining W beats were paired with its next burst.
      - Major
      - W beats only after their AW. The table master and the stream consumer
        must be reset with the block (see R6).
-     - No test yet
+     - reset_traffic, reset_ports (fails, see the known issues)
    * - 11
      - At small U the forward side limits the rate, and a check counting
        only inverse cycles passed a configuration that cannot meet its PRI.
      - Minor
      - The budget check counts the forward side too.
-     - No test yet (budget check not built)
+     - budget
    * - 12
      - The real and complex equivalence failed when the complex run blanked
        the converted record again.
      - Minor
      - The equivalence feeds the converted record with M = 0 and
        N_rec = N_fft.
-     - No test yet (real mode not built)
+     - file_case real_equivalence_n512_u2 and its complex counterpart
    * - R1
      - ABORT returned a COMPUTING slot to FREE while its waveform frame was
        still inside the inverse. A new replica and commit could then receive
@@ -112,7 +114,7 @@ Findings
      - Major
      - After ABORT the slot stays COMPUTING until the frame has left the
        inverse, and its write-back is suppressed.
-     - No test yet
+     - abort_frame
    * - R2
      - A write high-water mark accepted a replica with holes. Bursts refused
        while the slot was RETIRED left old spectrum words as samples.
@@ -120,7 +122,7 @@ Findings
      - The loaded length counts contiguous entries from 0, is cleared when
        the slot becomes FREE and advances only by OKAY bursts that start at
        or below it. The gain table uses the same rule.
-     - commit_rules (hole case)
+     - commit_rules (replica hole), gain_table (gain-table hole)
    * - R3
      - Shadow registers written after COMMIT changed a set that had already
        been checked.
@@ -140,7 +142,7 @@ Findings
      - Major
      - The waveform frame starts only when nothing is upstream or directly
        after the last channel frame of a PRI, or after waiting 2·PRI_CYCLES.
-     - No test yet
+     - overload_wave, mission_latency
    * - R6
      - After a reset of the block alone, a table master that was not reset
        kept sending the cut burst's W beats, which were written at the next
@@ -148,4 +150,4 @@ Findings
      - Major
      - The recovery claim was dropped. The table master must be reset with
        the block or drained first, as the interface document states.
-     - No test yet
+     - reset_ports (fails, see the known issues)

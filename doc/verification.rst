@@ -1,0 +1,88 @@
+Flameback-DPC verification
+==========================
+
+The block is checked at two levels against models that were written from
+*Flameback-DPC specification* alone. A bit-exact SystemVerilog class model
+predicts every output beat, register read and table-port response, and a
+NumPy and SciPy float64 model of the tutorial's equations sets the accuracy
+bounds and measures the requirements' targets on dumped output.
+
+Models
+------
+
+``dv/model/fbk_model_pkg.sv`` holds the bit-exact arithmetic (transforms,
+split, statistics, reciprocal square root, schedule, multiplier, egress) and
+the transaction-level class ``fbk_model``. The testbench's monitors pass it
+every APB access, every completed table burst and every input beat, and the
+scoreboard compares the predicted beats exactly. Two transitions depend on
+timing that a transaction model cannot know: a COMPUTING slot becoming READY
+and a RETIRED slot draining to FREE. The model takes each STATUS read as the
+truth for those, after checking that the transition is legal, so tests poll
+STATUS before they rely on one.
+
+``dv/pymodel/fbk_float.py`` implements equations 19 to 22 of the tutorial
+(explicit circulant matrices at small sizes, the fast form elsewhere), the
+Appendix B conversion, the gain and resolution of equations 29 and 30, and
+the engine's own formulation in float64. ``check_case.py`` scores a dumped
+run against it. ``test_float.py`` checks the float model itself, for example
+that the engine formulation equals the circulant MF on every emitted bin.
+
+Testbenches
+-----------
+
+The top-level testbench in ``dv/tb/`` is class-based: drivers for AXIS in,
+APB4 and AXI4 write, monitors on every port, an AXIS out monitor with random
+backpressure, a scoreboard and one test class per test. Every top-level run
+starts the engine's flops and memories from random values, assertions stay
+on, and a cycle watchdog ends a hung run. Only the hardest units have their
+own testbenches: ``tb_fwd`` and ``tb_inv`` (bit-exact at every size, with
+mixed sizes, stalls and resets) and ``tb_rsqrt``. The testbench also builds
+under Verilator.
+
+Tests
+-----
+
+``make test`` runs the float-model self-tests and every line of
+``dv/tests/regress.txt``. A run passes when the simulator exits cleanly and
+its last "N passed, M failed" line has M = 0. Runs listed in
+``dv/tests/known_failures.txt`` are reported but do not fail the target.
+
+=================  ============================================================
+Test               What it checks
+=================  ============================================================
+tb_fwd, tb_inv,    Both transforms word for word at every size, real and
+tb_rsqrt           complex mode, weak and full-scale records, and the
+                   reciprocal square root at edge and random energies
+mf_sizes           Complex MF at U = 1 for every N_fft with random M and N_rec
+dc_nyquist         Pure DC and pure Nyquist input
+m_limits           M = 0 and M at its largest legal value
+fullscale_tone     Clipped full-scale quadrature tone in every channel
+zmf_window         ZMF window
+umf_sizes          U = 2, 4 and 8 at every U·N_fft the limits allow
+real_mode          Real mode with DC, Nyquist and full-scale tones
+overrun            PRIs dropped for lack of a bank, sequence gaps
+framing            Every framing case with its counter
+backpressure       5% and 50% output backpressure
+stall_pri          Output stalled across a PRI boundary
+commit_rules       Commit checks, refusals, loaded lengths and holes
+no_active          PRIs before any commit
+swap_traffic       Waveform swaps under traffic, reload of a retired slot
+abort_frame        ABORT while the waveform frame is in the inverse
+commit_mid_burst   COMMIT during a replica burst
+budget             Compute budget on both sides of its formula
+gain_table         Blind-range gain, GAIN_LEN, a gain table with a hole
+noise_est          Noise registers, gates, capture rule, NOISE_READY
+irq_causes         Every interrupt cause, W1C and the enable mask
+reset_traffic      Reset in mid-traffic, access in the first cycle after it
+reset_ports        Reset of the block alone on every port
+overload_wave      Waveform commit completing under sustained overload
+mission_latency    Latency and 5% backpressure at the mission's point
+file_case          38 cases from ``dv/tests/cases`` scored by the float model
+=================  ============================================================
+
+The cases cover accuracy at every N_fft and U with strong, noise-only and
+weak inputs, the dynamic-range target over 600 weak targets, noise power in
+MF, ZMF and UMF, the tutorial's N = 500, M = 80 example at U = 1 and U = 8,
+real mode with the real and complex equivalence, and the blind-range gain
+table computed from the tutorial's gain definition. Each case directory was
+written by ``dv/pymodel/gen_cases.py`` and says so.
