@@ -44,7 +44,7 @@ module fbk_commit_check
   logic [   SUM_W-1:0] fill_d;
   logic [   SUM_W-1:0] keep_d;
   logic [   SUM_W-1:0] blank_up_d;
-  logic [   SUM_W-1:0] round_d;
+  logic [   SUM_W-1:0] fill_by_u    [4];
   logic [    LOG2_W:0] log2_span;
   logic [BUDGET_W-1:0] pri_19_d;
 
@@ -78,9 +78,12 @@ module fbk_commit_check
     span_d = size_bad_d ? SUM_W'(NFFT_MIN) : SUM_W'(1) << log2_span;
     span_log2_d = size_bad_d ? (LOG2_W + 1)'(NFFT_MIN_LOG2) : log2_span;
 
-    // F = ceil((L_u - 1) / U) = (L_u + U - 2) >> u, for L_u >= 1
-    round_d = (SUM_W'(1) << wc_i.u_log2) - SUM_W'(2);
-    fill_d = (SUM_W'(wc_i.l_u) + round_d) >> wc_i.u_log2;
+    // F = ceil((L_u - 1) / U) = (L_u + U - 2) >> u, for L_u >= 1. The four
+    // sums with a constant are formed side by side and u only selects.
+    for (int unsigned u = 0; u < 4; u++) begin
+      fill_by_u[u] = (SUM_W'(wc_i.l_u) + SUM_W'((1 << u) - 2)) >> u;
+    end
+    fill_d = fill_by_u[wc_i.u_log2];
 
     keep_d = SUM_W'(rs_i.n_rec) - SUM_W'(rs_i.m);
     blank_up_d = SUM_W'(rs_i.m) << wc_i.u_log2;

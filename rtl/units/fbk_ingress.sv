@@ -62,8 +62,8 @@ module fbk_ingress
   logic                  open_bank_d;
   logic  [    REC_W-1:0] open_nrec_q;
   logic  [    REC_W-1:0] open_nrec_d;
-  logic  [  REC_W-2:0]   open_m_q;
-  logic  [  REC_W-2:0]   open_m_d;
+  logic  [    REC_W-2:0] open_m_q;
+  logic  [    REC_W-2:0] open_m_d;
   logic  [    REC_W-1:0] count_q;
   logic  [    REC_W-1:0] count_d;
   logic  [    SEQ_W-1:0] seq_q;
@@ -81,10 +81,12 @@ module fbk_ingress
   logic  [NUM_BANKS-1:0] bank_ready;
 
   // Largest kept sample magnitude per bank and channel
-  logic  [SAMPLE_W-1:0]  mag_q        [NUM_CH];
+  logic  [ SAMPLE_W-1:0] beat_re_mag_q[   NUM_CH];
+  logic  [ SAMPLE_W-1:0] beat_im_mag_q[   NUM_CH];
+  logic  [ SAMPLE_W-1:0] mag_q        [   NUM_CH];
   logic                  mag_valid_q;
   logic                  mag_bank_q;
-  logic  [SAMPLE_W-1:0]  bank_max_q   [NUM_BANKS][NUM_CH];
+  logic  [ SAMPLE_W-1:0] bank_max_q   [NUM_BANKS] [NUM_CH];
   desc_t                 reader_desc;
 
   // Beat decode
@@ -111,13 +113,9 @@ module fbk_ingress
   logic  [   ADDR_W-1:0] rd_ram_addr;
   logic                  reader_busy;
 
-  // Larger of |I| and |Q|, with |-32768| = 32768
-  function automatic logic [SAMPLE_W-1:0] max_magnitude(input logic [31:0] word);
-    logic [SAMPLE_W-1:0] re_mag;
-    logic [SAMPLE_W-1:0] im_mag;
-    re_mag = word[15] ? SAMPLE_W'(-word[15:0]) : word[15:0];
-    im_mag = word[31] ? SAMPLE_W'(-word[31:16]) : word[31:16];
-    return (re_mag > im_mag) ? re_mag : im_mag;
+  // |x| of a 16-bit part, with |-32768| = 32768
+  function automatic logic [SAMPLE_W-1:0] part_magnitude(input logic [15:0] part);
+    return part[15] ? SAMPLE_W'(-part) : SAMPLE_W'(part);
   endfunction
 
   // Left shift that brings the largest sample to 2^14 or above
@@ -147,8 +145,16 @@ module fbk_ingress
     end
   end
 
+  // The magnitudes are taken at the input and not from beat_data_q, whose
+  // bits also drive the write data of every bank macro.
   always_ff @(posedge clk_i) begin
-    if (s_axis_tvalid_i) beat_data_q <= s_axis_tdata_i;
+    if (s_axis_tvalid_i) begin
+      beat_data_q <= s_axis_tdata_i;
+      for (int c = 0; c < NUM_CH; c++) begin
+        beat_re_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+:16]);
+        beat_im_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+16+:16]);
+      end
+    end
   end
 
   // Framing
@@ -305,7 +311,7 @@ module fbk_ingress
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      mag_q[c] <= max_magnitude(beat_data_q[32*c+:32]);
+      mag_q[c] <= (beat_re_mag_q[c] > beat_im_mag_q[c]) ? beat_re_mag_q[c] : beat_im_mag_q[c];
     end
   end
 

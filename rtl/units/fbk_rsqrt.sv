@@ -45,6 +45,8 @@ module fbk_rsqrt
   localparam int unsigned CSQ_W = 2 * CAND_W;
   localparam int unsigned PART_W = CSQ_W + SPLIT;
   localparam int unsigned PROD_W = CSQ_W + ENERGY_W;
+  localparam int unsigned HALF_ADD_W = 16;
+  localparam int unsigned TOP_W = PROD_W - SPLIT - 2 * HALF_ADD_W;
   localparam int unsigned Q_W = 6;
   localparam int unsigned K_W = 7;
   localparam int unsigned GM0_W = GM_W + 1;
@@ -95,7 +97,14 @@ module fbk_rsqrt
   logic [CSQ_W-1:0] csq_q;
   logic [PART_W-1:0] lo_q;
   logic [PART_W-1:0] hi_q;
-  logic [32:0] sum_lo_q;
+  logic [HALF_ADD_W:0] sum_lo_q;
+  logic [HALF_ADD_W:0] sum_mid_q;
+  logic mid_carry;
+  logic [TOP_W-1:0] top_plain;
+  // Bit 0 only carries the one in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TOP_W:0] top_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PROD_W-1:0] prod_q;
   logic [GM_W-1:0] g_mant_q;
   exp_t g_exp_q;
@@ -308,6 +317,14 @@ module fbk_rsqrt
     end
   end
 
+  // Top of hi * 2^23 + lo for either carry out of the 32-bit middle. The
+  // 33-bit add is split over ST_ADD_LO and ST_ADD_HI to meet the clock.
+  assign mid_carry = sum_mid_q[HALF_ADD_W] || (&sum_mid_q[HALF_ADD_W-1:0] && sum_lo_q[HALF_ADD_W]);
+  assign top_plain = TOP_W'(hi_q[PART_W-1:2*HALF_ADD_W]) +
+      TOP_W'(lo_q[PART_W-1:SPLIT+2*HALF_ADD_W]);
+  assign top_carry = {TOP_W'(hi_q[PART_W-1:2*HALF_ADD_W]), 1'b1} +
+      {TOP_W'(lo_q[PART_W-1:SPLIT+2*HALF_ADD_W]), 1'b1};
+
   // Datapath
   always_ff @(posedge clk_i) begin
     unique case (state_q)
@@ -353,13 +370,17 @@ module fbk_rsqrt
 
       // prod = hi * 2^23 + lo, in two halves
       ST_ADD_LO: begin
-        sum_lo_q <= 33'(hi_q[31:0]) + 33'(lo_q[SPLIT+:32]);
+        sum_lo_q <= (HALF_ADD_W + 1)'(hi_q[HALF_ADD_W-1:0]) +
+            (HALF_ADD_W + 1)'(lo_q[SPLIT+:HALF_ADD_W]);
+        sum_mid_q <= (HALF_ADD_W + 1)'(hi_q[HALF_ADD_W+:HALF_ADD_W]) +
+            (HALF_ADD_W + 1)'(lo_q[SPLIT+HALF_ADD_W+:HALF_ADD_W]);
         prod_q[SPLIT-1:0] <= lo_q[SPLIT-1:0];
       end
       ST_ADD_HI: begin
-        prod_q[SPLIT+:32] <= sum_lo_q[31:0];
-        prod_q[PROD_W-1:SPLIT+32] <= (PROD_W - SPLIT - 32)'(hi_q[PART_W-1:32]) +
-            (PROD_W - SPLIT - 32)'(lo_q[PART_W-1:SPLIT+32]) + (PROD_W - SPLIT - 32)'(sum_lo_q[32]);
+        prod_q[SPLIT+:HALF_ADD_W] <= sum_lo_q[HALF_ADD_W-1:0];
+        prod_q[SPLIT+HALF_ADD_W+:HALF_ADD_W] <= sum_mid_q[HALF_ADD_W-1:0] +
+            HALF_ADD_W'(sum_lo_q[HALF_ADD_W]);
+        prod_q[PROD_W-1-:TOP_W] <= mid_carry ? top_carry[TOP_W:1] : top_plain;
       end
 
       // Largest gm with (2gm - 1)^2 * E_u <= 4U * 2^(-2eg)

@@ -35,6 +35,8 @@ module fbk_sdf_stage
   localparam int unsigned TAG_W = 2 + LOG2_W + KEEP_W;
   localparam int unsigned LINE_W = 2 * WIDTH + TAG_W;
   localparam int unsigned SUM_W = WIDTH + 1;
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   // Tag fields
   localparam int unsigned TAG_VALID = 0;
   localparam int unsigned TAG_SOF = 1;
@@ -106,6 +108,29 @@ module fbk_sdf_stage
       .data_o({line_data, line_tag})
   );
 
+  // a + b + carry for a carry of up to 2. A 3:2 compressor takes the carry,
+  // then a carry-select add halves the ripple, which alone misses the clock.
+  function automatic logic [SUM_W-1:0] add_select(
+      input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b, input logic [1:0] carry);
+    logic [SUM_W-1:0] c;
+    logic [SUM_W-1:0] s;
+    logic [SUM_W-1:0] k;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_plain;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HIGH_W:0] high_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    c = SUM_W'(carry);
+    s = a ^ b ^ c;
+    k = ((a & b) | (a & c) | (b & c)) << 1;
+
+    low = (LOW_W + 1)'(s[LOW_W-1:0]) + (LOW_W + 1)'(k[LOW_W-1:0]);
+    high_plain = s[SUM_W-1:LOW_W] + k[SUM_W-1:LOW_W];
+    high_carry = {s[SUM_W-1:LOW_W], 1'b1} + {k[SUM_W-1:LOW_W], 1'b1};
+    return {low[LOW_W] ? high_carry[HIGH_W:1] : high_plain, low[LOW_W-1:0]};
+  endfunction
+
   // Add and subtract. The rotation by -j or +j swaps the operand halves and
   // turns one of the two sums into a difference.
   always_comb begin
@@ -136,10 +161,11 @@ module fbk_sdf_stage
     neg_re = rotate && INVERSE;
     neg_im = rotate && !INVERSE;
 
-    plus_re = SUM_W'(u_re) + SUM_W'(opnd_re) + SUM_W'(do_round);
-    minus_re = SUM_W'(u_re) - SUM_W'(opnd_re) + SUM_W'(do_round);
-    plus_im = SUM_W'(u_im) + SUM_W'(opnd_im) + SUM_W'(do_round);
-    minus_im = SUM_W'(u_im) - SUM_W'(opnd_im) + SUM_W'(do_round);
+    // u - x + r is u + ~x + 1 + r
+    plus_re = add_select(SUM_W'(u_re), SUM_W'(opnd_re), {1'b0, do_round});
+    minus_re = add_select(SUM_W'(u_re), ~SUM_W'(opnd_re), {do_round, !do_round});
+    plus_im = add_select(SUM_W'(u_im), SUM_W'(opnd_im), {1'b0, do_round});
+    minus_im = add_select(SUM_W'(u_im), ~SUM_W'(opnd_im), {do_round, !do_round});
 
     sum_re = neg_re ? minus_re : plus_re;
     diff_re = neg_re ? plus_re : minus_re;

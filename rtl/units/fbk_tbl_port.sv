@@ -77,6 +77,11 @@ module fbk_tbl_port
   logic lane_slot_q;
   logic lane_gain_q;
   logic [BEAT_W-1:0] lane_beat_q;
+  logic wr_en_q;
+  logic wr_slot_q;
+  logic wr_gain_q;
+  logic [INV_MAX_LOG2-1:0] wr_addr_q;
+  logic [31:0] wr_data_q;
 
   logic [IDX_W-1:0] rep_len_q[2];
   logic [IDX_W-1:0] gain_len_q[2];
@@ -197,12 +202,32 @@ module fbk_tbl_port
     if (w_write) hold_q <= s_axi_wdata_i;
   end
 
-  assign wr_en_o = pend_q != '0;
-  assign wr_slot_o = lane_slot_q;
-  assign wr_gain_o = lane_gain_q;
-  assign wr_addr_o = lane_gain_q ? INV_MAX_LOG2'({lane_beat_q, lane_q})
-                                 : INV_MAX_LOG2'({lane_beat_q, lane_q[0]});
-  assign wr_data_o = lane_gain_q ? 32'(hold_q[16*lane_q+:16]) : hold_q[32*lane_q[0]+:32];
+  // Entry write register. The outputs fan out to the write ports of every
+  // replica and gain macro, so the lane select stays on this side of it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q   <= 1'b0;
+      wr_slot_q <= 1'b0;
+      wr_gain_q <= 1'b0;
+      wr_addr_q <= '0;
+    end else begin
+      wr_en_q <= pend_q != '0;
+      wr_slot_q <= lane_slot_q;
+      wr_gain_q <= lane_gain_q;
+      wr_addr_q <= lane_gain_q ? INV_MAX_LOG2'({lane_beat_q, lane_q})
+                               : INV_MAX_LOG2'({lane_beat_q, lane_q[0]});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_data_q <= lane_gain_q ? 32'(hold_q[16*lane_q+:16]) : hold_q[32*lane_q[0]+:32];
+  end
+
+  assign wr_en_o   = wr_en_q;
+  assign wr_slot_o = wr_slot_q;
+  assign wr_gain_o = wr_gain_q;
+  assign wr_addr_o = wr_addr_q;
+  assign wr_data_o = wr_data_q;
 
   // Responses
   fbk_fifo #(
@@ -237,7 +262,7 @@ module fbk_tbl_port
 
   assign tbl_refused_o = refused_q;
   assign tbl_wlast_err_o = wlast_err_q;
-  assign tbl_busy_o = burst_q || !b_empty || (pend_q != '0);
+  assign tbl_busy_o = burst_q || !b_empty || (pend_q != '0) || wr_en_q;
 
   // Loaded lengths. A slot that turns FREE starts from zero, and a WLAST error
   // of an accepted burst clears both tables of its slot.

@@ -188,10 +188,24 @@ module fbk_wave_postpass
   logic [FWD_MAX_LOG2-1:0] fold_addr_q;
   fold_t fold_wdata_q;
 
+  // A pass shifts one way only, so the rounding shift right and the plain
+  // shift left are built side by side and selected, not chained.
+  logic shift_left;
+  logic signed [MANT_W-1:0] right_re;
+  logic signed [MANT_W-1:0] right_im;
+  logic signed [MANT_W-1:0] left_re;
+  logic signed [MANT_W-1:0] left_im;
+
+  assign shift_left = left_q != '0;
+  assign right_re = MANT_W'((WIDE_W'(word_q.re) + half_q) >>> right_q);
+  assign right_im = MANT_W'((WIDE_W'(word_q.im) + half_q) >>> right_q);
+  assign left_re = MANT_W'(WIDE_W'(word_q.re)) <<< left_q;
+  assign left_im = MANT_W'(WIDE_W'(word_q.im)) <<< left_q;
+
   always_ff @(posedge clk_i) begin
     word_q <= ram_rdata_i;
-    round_re_q <= MANT_W'((WIDE_W'(word_q.re) + half_q) >>> right_q) <<< left_q;
-    round_im_q <= MANT_W'((WIDE_W'(word_q.im) + half_q) >>> right_q) <<< left_q;
+    round_re_q <= shift_left ? left_re : right_re;
+    round_im_q <= shift_left ? left_im : right_im;
     abs_q <= magnitude(round_re_q) + magnitude(round_im_q);
     if (first_q[3]) begin
       peak_q <= abs_q;
