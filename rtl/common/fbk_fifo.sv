@@ -149,4 +149,26 @@ module fbk_fifo #(
   `FBK_ASSERT_KNOWN(a_push_known, push_i)
   `FBK_ASSERT_KNOWN(a_pop_known, pop_i)
 
+`ifdef FBK_ASSERTIONS_ON
+  // Order check: a shadow copy of every word, read back in push order
+  logic [WIDTH-1:0] shadow_q[DEPTH];
+  int unsigned shadow_wr_q;
+  int unsigned shadow_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_wr_q <= 0;
+      shadow_rd_q <= 0;
+    end else begin
+      if (push_i) begin
+        shadow_q[shadow_wr_q] <= wdata_i;
+        shadow_wr_q <= (shadow_wr_q + 1 == DEPTH) ? 0 : shadow_wr_q + 1;
+      end
+      if (pop_i) shadow_rd_q <= (shadow_rd_q + 1 == DEPTH) ? 0 : shadow_rd_q + 1;
+    end
+  end
+
+  `FBK_ASSERT(a_in_order, pop_i |-> rdata_o == shadow_q[shadow_rd_q])
+`endif
+
 endmodule

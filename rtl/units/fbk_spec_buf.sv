@@ -180,6 +180,7 @@ module fbk_spec_buf
       );
 
       `FBK_ASSERT(a_one_access, $onehot0({land_hit, pass_hit, read_hit}))
+      `FBK_ASSERT(a_taken_no_write, state_q[b] == BUF_TAKEN |-> !(land_hit || (pass_hit && pass_we_i)))
     end
   end
 

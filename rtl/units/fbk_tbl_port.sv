@@ -318,4 +318,28 @@ module fbk_tbl_port
   `FBK_COVER(c_late, w_fire && w_late)
   `FBK_COVER(c_strobe, w_fire && !drop_q && s_axi_wstrb_i != '1)
 
+`ifdef FBK_ASSERTIONS_ON
+  // One B per accepted or refused burst, in AW order
+  logic [3:0] aw_ids_q[16];
+  int unsigned aw_count_q;
+  int unsigned b_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_count_q <= 0;
+      b_count_q  <= 0;
+    end else begin
+      if (aw_fire) begin
+        aw_ids_q[aw_count_q%16] <= s_axi_awid_i;
+        aw_count_q <= aw_count_q + 1;
+      end
+      if (s_axi_bvalid_o && s_axi_bready_i) b_count_q <= b_count_q + 1;
+    end
+  end
+
+  `FBK_ASSERT(a_b_after_aw, s_axi_bvalid_o |-> b_count_q < aw_count_q)
+  `FBK_ASSERT(a_b_in_order, s_axi_bvalid_o |-> s_axi_bid_o == aw_ids_q[b_count_q%16])
+  `FBK_ASSERT(a_outstanding_bound, aw_count_q - b_count_q <= 16)
+`endif
+
 endmodule
