@@ -2,6 +2,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
@@ -12,7 +14,9 @@ MODELS  := rtl/models/models.f
 REGRESS := dv/tests/regress.txt
 KNOWN   := dv/tests/known_failures.txt
 
-.PHONY: all lint test test-sim test-py elab clean
+.PHONY: all lint test test-sim test-py elab mutants clean
+
+.DEFAULT_GOAL := all
 
 all: lint test elab
 
@@ -37,6 +41,10 @@ test-py:
 # Synthesis front end: no latch, loop, undriven or multiply driven net
 elab:
 	$(ELAB_CMD) $(ELAB_TOP_OPT) $(TOP) $(foreach m,$(wildcard rtl/models/*.sv),$(ELAB_TRUST) $(m)) -f $(RTL_F)
+
+# Deliberate test bugs, each applied to a copy of the tree and run against its test
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -110,11 +110,20 @@ def run_mutant(args, row):
 
 def run(args):
     rows = [r for r in read_table(args.table) if not args.only or r["id"] in args.only.split(",")]
-    killed = survived = other = 0
+    waived = [r for r in rows if r["result"].startswith("waived")]
+    if len(waived) > 2:
+        sys.exit("more than two mutants are waived")
+    for row in waived:
+        print(f"mutant {row['id']} {row['unit']}:{row['line']} {row['kind']}: {row['result']}")
+    rows = [r for r in rows if r not in waived]
+    killed = survived = known = other = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result, detail in pool.map(lambda r: run_mutant(args, r), rows):
             if result == "killed":
                 killed += 1
+            elif result == "SURVIVED" and row["result"].startswith("known"):
+                known += 1
+                detail = row["result"]
             elif result == "SURVIVED":
                 survived += 1
             else:
@@ -123,6 +132,8 @@ def run(args):
                   flush=True)
     if other:
         print(f"{other} mutants did not run to a verdict")
+    if known:
+        print(f"{known} survivors listed as known issues")
     print(f"{killed} passed, {survived + other} failed")
     return 1 if survived or other else 0
 

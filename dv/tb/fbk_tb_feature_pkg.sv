@@ -455,7 +455,7 @@ package fbk_tb_feature_pkg;
       longint unsigned start;
       longint unsigned seen;
       longint unsigned compute_time;
-      real         fraction[3] = '{0.2, 0.4, 0.6};
+      real         fraction[5] = '{0.2, 0.4, 0.6, 0.8, 0.95};
       int unsigned held;
 
       cfg = new();
@@ -1488,6 +1488,58 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Commit checks at the exact edges of the fill conditions
+  class fbk_test_fill_edge extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    task try_fill(fbk_cfg cfg, bit expect_ok, string what);
+      bit              err;
+      longint unsigned seen;
+      int unsigned     slot;
+      cfg.pri_cycles = cfg.budget();
+      shadow_slot(slot);
+      commit_wave(cfg, random_replica(cfg.l_u), err);
+      check(err == !expect_ok, $sformatf("%s: %s %s", what, cfg.sprint(), expect_ok ? "accepted" : "refused"));
+      if (!expect_ok) begin
+        expect_cause(CAUSE_FILL);
+        return;
+      end
+      if (err) return;
+      wait_state(slot, SLOT_READY, seen);
+      command(CMD_ABORT, err);
+      wait_state(slot, SLOT_FREE, seen);
+    endtask
+
+    task body();
+      fbk_cfg cfg;
+
+      // N_rec + F = N_fft + M, then one more fill position
+      cfg = new();
+      cfg.set(9, 0, 53, 40, 500);
+      try_fill(cfg, 1, "MF with N_rec + F equal to N_fft + M");
+      cfg.set(9, 0, 54, 40, 500);
+      try_fill(cfg, 0, "MF with N_rec + F one above N_fft + M");
+      cfg.set(9, 0, 53, 40, 500, 1);
+      try_fill(cfg, 1, "ZMF with N_rec + F equal to N_fft + M");
+      cfg.set(9, 0, 54, 40, 500, 1);
+      try_fill(cfg, 0, "ZMF with N_rec + F one above N_fft + M");
+
+      // F = N_rec - M, then one more
+      cfg.set(9, 0, 91, 10, 100);
+      try_fill(cfg, 1, "MF with F equal to N_rec - M");
+      cfg.set(9, 0, 92, 10, 100);
+      try_fill(cfg, 0, "MF with F one above N_rec - M");
+
+      // At U = 4 the fill counts upsampled samples in groups of U
+      cfg.set(9, 2, 4 * 52 + 1, 40, 500);
+      try_fill(cfg, 1, "UMF with N_rec + F equal to N_fft + M");
+      cfg.set(9, 2, 4 * 52 + 2, 40, 500);
+      try_fill(cfg, 0, "UMF with N_rec + F one above N_fft + M");
+    endtask
+  endclass
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -1501,6 +1553,7 @@ package fbk_tb_feature_pkg;
     fbk_test_reset_ports      reset_ports;
     fbk_test_overload_wave    overload_wave;
     fbk_test_mission_latency  mission_latency;
+    fbk_test_fill_edge        fill_edge;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -1514,6 +1567,7 @@ package fbk_tb_feature_pkg;
       "reset_ports": begin reset_ports = new(env); return reset_ports; end
       "overload_wave": begin overload_wave = new(env); return overload_wave; end
       "mission_latency": begin mission_latency = new(env); return mission_latency; end
+      "fill_edge": begin fill_edge = new(env); return fill_edge; end
       default: return null;
     endcase
   endfunction

@@ -516,6 +516,8 @@ module fbk_wave
   `FBK_ASSERT_KNOWN(a_known, {wc_done_o, wf_req_o, s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o})
   `FBK_COVER(c_abort_in_frame, state_q == ST_FRAME && wc_abort_i)
   `FBK_COVER(c_abort_in_post, state_q == ST_POST && wc_abort_i)
+  `FBK_ASSERT(a_pre_done_in_phase, pre_done |-> state_q == ST_PRE)
+  `FBK_ASSERT(a_post_done_in_phase, post_done |-> state_q == ST_POST)
   `FBK_COVER(c_zero_energy, wc_done_o && wc_result_o == CAUSE_ZERO_ENERGY)
 
 endmodule
