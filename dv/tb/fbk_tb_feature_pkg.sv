@@ -1488,6 +1488,29 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // A counter stops at its maximum
+  class fbk_test_counter_saturation extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env, 2_000_000);
+    endfunction
+
+    task body();
+      bit [31:0] data;
+      bit        err;
+
+      // Refused writes to the read-only ID register, past the counter's range
+      for (int i = 0; i < 65540; i++) begin
+        write_reg(REG_ID, 32'h0, err);
+        if (i == 65533) begin
+          read(REG_CNT_REFUSED, data);
+          check(data == 65534, $sformatf("CNT_REFUSED %0d one below its maximum", data));
+        end
+      end
+      read(REG_CNT_REFUSED, data);
+      check(data == 65535, $sformatf("CNT_REFUSED %0d stops at 65,535", data));
+    endtask
+  endclass
+
   // Commit checks at the exact edges of the fill conditions
   class fbk_test_fill_edge extends fbk_feature_test;
     function new(fbk_env env);
@@ -1554,6 +1577,7 @@ package fbk_tb_feature_pkg;
     fbk_test_overload_wave    overload_wave;
     fbk_test_mission_latency  mission_latency;
     fbk_test_fill_edge        fill_edge;
+    fbk_test_counter_saturation counter_saturation;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -1568,6 +1592,7 @@ package fbk_tb_feature_pkg;
       "overload_wave": begin overload_wave = new(env); return overload_wave; end
       "mission_latency": begin mission_latency = new(env); return mission_latency; end
       "fill_edge": begin fill_edge = new(env); return fill_edge; end
+      "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
       default: return null;
     endcase
   endfunction

@@ -1,0 +1,121 @@
+Flameback-DPC known issues
+==========================
+
+Each line names an issue, a missed target or a step not yet done, with its
+reason. Failing runs stay in the regression list and are named in
+``dv/tests/known_failures.txt``, so ``make test`` reports them without
+failing.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - swap_traffic
+     - The class model learns that a slot became READY from a STATUS read.
+       When the slot becomes READY between the test's last read and the next
+       PRI start, the engine swaps at that PRI, one PRI before the model and
+       the test's own bookkeeping expect it, and both report a wrong slot
+       state. A probe of seed 1 showed four records of the old slot reaching
+       egress and four count decrements before the slot became FREE, so no
+       RTL fault was found. The test needs a way to learn the READY
+       transition exactly.
+   * - reset_ports
+     - After a reset of the block alone with the table master left running
+       (review case R6), the testbench sees a B response before it sees the
+       next AW, and the following COMMIT never completes. The table port's
+       own assertions that every B follows an accepted AW, in AW order, hold
+       in the same run, so the testbench's AXI driver and monitor around the
+       reset are the first suspect. Not resolved.
+
+Targets and limits
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - Accuracy, noise only at 4 LSB
+     - The output format's 8 fractional bits alone put the error 80.8 dB
+       below the strongest peak of a 4 LSB rms noise record, so the 100 dB
+       accuracy target cannot be met for such records and is not scored for
+       them (file_case noise_mf_u1). Every other accuracy case meets it.
+   * - Synthesis timing
+     - ``make synth`` gives a worst setup slack of +13.9 ps by the synthesis
+       tool's estimate of the layout, after one round of fixes (the first run
+       gave −14.5 ps). Before buffering, wide nets still miss by up to
+       2,099.8 ps: the table port's write data and the waveform unit's
+       address into 64 replica RAM macros, the twiddle ROM index, the APB
+       read mux and the input magnitude compare. They need a register stage
+       per RAM row group and a registered ROM index. Place and route has not
+       been run, so no figure is sign-off.
+   * - Latency margin
+     - At the mission's point the latency from TLAST to the last output beat
+       is 155,452 cycles in real mode against 159,900 (mission_latency), a
+       margin of 2.8%.
+   * - Latency at small PRIs
+     - The budget check counts throughput, not latency. In overload_wave a
+       configuration that passes the check shows a latency of 47,477 cycles
+       against a PRI of 34,493 cycles. The requirements set a latency target
+       only at the mission's point.
+   * - Forward budget
+     - The forward side of the budget does not count the one-time extra of
+       up to N_fft cycles when records switch from real to complex mode.
+
+Verification gaps
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - Coverage
+     - ``make coverage`` builds the testbench under Verilator and runs the
+       top-level list, but a full run takes longer than CI's budget, so it
+       is not in CI. On 13 of its 71 runs it measured 88.1% of RTL lines and
+       95.9% of branches (target 90%), with 15 of 41 cover points hit. The
+       full figure has not been measured.
+   * - Verilator assertion
+     - Under Verilator, ``a_info_stable`` in the waveform unit fires while
+       the slot information is steady, which a probe traced to the
+       simulator's sampling of ``$past`` and ``$stable``. With a random start,
+       mf_sizes seed 2 also shows 74 assertions at the first clock edge under
+       Verilator only. Neither occurs in the simulator that runs ``make
+       test``.
+   * - Formal depth
+     - The scheduler and spectrum-buffer proofs are bounded (depth 50 and 24)
+       because induction did not close. The RAM-backed FIFO proof is bounded
+       at depth 10.
+   * - Mutants
+     - Of the 30 deliberate test bugs, 26 are caught. Two are waived as
+       equivalent (rows 21 and 22 of dv/mutants/mutants.tsv). Rows 23 and 30
+       survive and are equivalent by reasoning (a write past an array end,
+       and a register read only under a valid bit), but no equivalence proof
+       has been run, so they stand here.
+   * - Class model
+     - The model applies a W1C clear after an event of the same cycle,
+       although the interface says the event wins. irq_causes corrects for
+       this in the test.
+
+Steps not yet done
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - Place and route
+     - ``make pnr`` is not set up. syn/config.mk holds the flow settings,
+       untested.
+   * - Equivalence and gate-level simulation
+     - No synthesized netlist has been checked against the RTL or simulated.
