@@ -9,39 +9,39 @@ interfaces below. The arithmetic behind the output values is defined in
 Ports
 -----
 
-=====================  =====  =====  ===========================================
-Signal                 Dir    Width  Meaning
-=====================  =====  =====  ===========================================
-clk_i                  in     1      Clock, 533 MHz
-rst_ni                 in     1      Reset, active low, asynchronous assertion
-s_axis_tdata_i         in     256    Channel c in bits 32c+31 .. 32c, I in the
-                                     low half, Q in the high half
-s_axis_tuser_i         in     1      PRI start
-s_axis_tlast_i         in     1      PRI end
-s_axis_tvalid_i        in     1
-s_axis_tready_o        out    1      High whenever the block is out of reset
-m_axis_tdata_o         out    64     I in bits 31..0, Q in bits 63..32
-m_axis_tuser_o         out    20     Channel in 2..0, PRI sequence number in
-                                     18..3, saturation flag in 19
-m_axis_tlast_o         out    1      Last bin of a record
-m_axis_tvalid_o        out    1
-m_axis_tready_i        in     1
-paddr_i                in     12     APB4 byte address
-psel_i, penable_i      in     1
-pwrite_i               in     1
-pwdata_i               in     32
-pstrb_i                in     4      Writes need all four strobes
-pprot_i                in     3      Ignored
-pready_o               out    1
-prdata_o               out    32
-pslverr_o              out    1
-s_axi_aw*              in/out        AWID (4), AWADDR (32), AWLEN (8), AWSIZE
-                                     (3), AWBURST (2), AWVALID, AWREADY
-s_axi_w*               in/out        WDATA (64), WSTRB (8), WLAST, WVALID,
-                                     WREADY
-s_axi_b*               in/out        BID (4), BRESP (2), BVALID, BREADY
-irq_o                  out    1      High while any enabled status bit is set
-=====================  =====  =====  ===========================================
+=====================  ======  =====  ===========================================
+Signal                 Dir     Width  Meaning
+=====================  ======  =====  ===========================================
+clk_i                  in      1      Clock, 533 MHz
+rst_ni                 in      1      Reset, active low, asynchronous assertion
+s_axis_tdata_i         in      256    Channel c in bits 32c+31 .. 32c, I in the
+                                      low half, Q in the high half
+s_axis_tuser_i         in      1      PRI start
+s_axis_tlast_i         in      1      PRI end
+s_axis_tvalid_i        in      1
+s_axis_tready_o        out     1      High whenever the block is out of reset
+m_axis_tdata_o         out     64     I in bits 31..0, Q in bits 63..32
+m_axis_tuser_o         out     20     Channel in 2..0, PRI sequence number in
+                                      18..3, saturation flag in 19
+m_axis_tlast_o         out     1      Last bin of a record
+m_axis_tvalid_o        out     1
+m_axis_tready_i        in      1
+paddr_i                in      12     APB4 byte address
+psel_i, penable_i      in      1
+pwrite_i               in      1
+pwdata_i               in      32
+pstrb_i                in      4      Writes need all four strobes
+pprot_i                in      3      Ignored
+pready_o               out     1
+prdata_o               out     32
+pslverr_o              out     1
+s_axi_aw*              in/out         AWID (4), AWADDR (32), AWLEN (8), AWSIZE
+                                      (3), AWBURST (2), AWVALID, AWREADY
+s_axi_w*               in/out         WDATA (64), WSTRB (8), WLAST, WVALID,
+                                      WREADY
+s_axi_b*               in/out         BID (4), BRESP (2), BVALID, BREADY
+irq_o                  out     1      High while any enabled status bit is set
+=====================  ======  =====  ===========================================
 
 Input stream
 ------------
@@ -262,16 +262,16 @@ Reset
 synchronizer, so the logic leaves reset on the second rising edge of
 ``clk_i`` after ``rst_ni`` rises. During reset and until then:
 
-==============================  ================================================
-Port                            During reset
-==============================  ================================================
-s_axis_tready_o                 Low
-m_axis_tvalid_o                 Low, a record cut by reset ends without TLAST
-pready_o, pslverr_o             Low
-s_axi_awready_o, s_axi_wready_o Low
-s_axi_bvalid_o                  Low, a burst cut by reset gets no B response
-irq_o                           Low
-==============================  ================================================
+================================  ==============================================
+Port                              During reset
+================================  ==============================================
+s_axis_tready_o                   Low
+m_axis_tvalid_o                   Low, a record cut by reset ends without TLAST
+pready_o, pslverr_o               Low
+s_axi_awready_o, s_axi_wready_o   Low
+s_axi_bvalid_o                    Low, a burst cut by reset gets no B response
+irq_o                             Low
+================================  ==============================================
 
 The first cycle after the synchronized release accepts a transfer on every
 port. Reset clears both slots to FREE, the active and pending sets, every

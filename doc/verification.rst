@@ -47,38 +47,40 @@ Tests
 its last "N passed, M failed" line has M = 0. Runs listed in
 ``dv/tests/known_failures.txt`` are reported but do not fail the target.
 
-=================  ============================================================
-Test               What it checks
-=================  ============================================================
-tb_fwd, tb_inv,    Both transforms word for word at every size, real and
-tb_rsqrt           complex mode, weak and full-scale records, and the
-                   reciprocal square root at edge and random energies
-mf_sizes           Complex MF at U = 1 for every N_fft with random M and N_rec
-dc_nyquist         Pure DC and pure Nyquist input
-m_limits           M = 0 and M at its largest legal value
-fullscale_tone     Clipped full-scale quadrature tone in every channel
-zmf_window         ZMF window
-umf_sizes          U = 2, 4 and 8 at every U·N_fft the limits allow
-real_mode          Real mode with DC, Nyquist and full-scale tones
-overrun            PRIs dropped for lack of a bank, sequence gaps
-framing            Every framing case with its counter
-backpressure       5% and 50% output backpressure
-stall_pri          Output stalled across a PRI boundary
-commit_rules       Commit checks, refusals, loaded lengths and holes
-no_active          PRIs before any commit
-swap_traffic       Waveform swaps under traffic, reload of a retired slot
-abort_frame        ABORT while the waveform frame is in the inverse
-commit_mid_burst   COMMIT during a replica burst
-budget             Compute budget on both sides of its formula
-gain_table         Blind-range gain, GAIN_LEN, a gain table with a hole
-noise_est          Noise registers, gates, capture rule, NOISE_READY
-irq_causes         Every interrupt cause, W1C and the enable mask
-reset_traffic      Reset in mid-traffic, access in the first cycle after it
-reset_ports        Reset of the block alone on every port
-overload_wave      Waveform commit completing under sustained overload
-mission_latency    Latency and 5% backpressure at the mission's point
-file_case          38 cases from ``dv/tests/cases`` scored by the float model
-=================  ============================================================
+==================  ===========================================================
+Test                What it checks
+==================  ===========================================================
+tb_fwd, tb_inv,     Both transforms word for word at every size, real and
+tb_rsqrt            complex mode, weak and full-scale records, and the
+                    reciprocal square root at edge and random energies
+mf_sizes            Complex MF at U = 1 for every N_fft with random M and N_rec
+dc_nyquist          Pure DC and pure Nyquist input
+m_limits            M = 0 and M at its largest legal value
+fullscale_tone      Clipped full-scale quadrature tone in every channel
+zmf_window          ZMF window
+umf_sizes           U = 2, 4 and 8 at every U·N_fft the limits allow
+real_mode           Real mode with DC, Nyquist and full-scale tones
+overrun             PRIs dropped for lack of a bank, sequence gaps
+framing             Every framing case with its counter
+backpressure        5% and 50% output backpressure
+stall_pri           Output stalled across a PRI boundary
+commit_rules        Commit checks, refusals, loaded lengths and holes
+no_active           PRIs before any commit
+swap_traffic        Waveform swaps under traffic, reload of a retired slot
+abort_frame         ABORT while the waveform frame is in the inverse
+commit_mid_burst    COMMIT during a replica burst
+budget              Compute budget on both sides of its formula
+fill_edge           Commit checks at the exact edges of the fill conditions
+counter_saturation  A counter stops at 65,535
+gain_table          Blind-range gain, GAIN_LEN, a gain table with a hole
+noise_est           Noise registers, gates, capture rule, NOISE_READY
+irq_causes          Every interrupt cause, W1C and the enable mask
+reset_traffic       Reset in mid-traffic, access in the first cycle after it
+reset_ports         Reset of the block alone on every port
+overload_wave       Waveform commit completing under sustained overload
+mission_latency     Latency and 5% backpressure at the mission's point
+file_case           38 cases from ``dv/tests/cases`` scored by the float model
+==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
 weak inputs, the dynamic-range target over 600 weak targets, noise power in
