@@ -162,6 +162,25 @@ package fbk_tb_feature_pkg;
       command(CMD_WAVE_COMMIT, err);
     endtask
 
+    // Waveform commit that must pass, or fail with the given cause; a
+    // passing one is computed and then aborted to free the slot again
+    task try_wave_commit(fbk_cfg cfg, fbk_replica replica, bit expect_ok, cause_e cause, string what);
+      bit              err;
+      longint unsigned seen;
+      int unsigned     slot;
+      shadow_slot(slot);
+      commit_wave(cfg, replica, err);
+      check(err == !expect_ok, $sformatf("%s %s", what, expect_ok ? "accepted" : "refused"));
+      if (!expect_ok) begin
+        expect_cause(cause);
+        return;
+      end
+      if (err) return;
+      wait_state(slot, SLOT_READY, seen);
+      command(CMD_ABORT, err);
+      wait_state(slot, SLOT_FREE, seen);
+    endtask
+
     function fbk_replica chirp(int unsigned l_u);
       fbk_replica r;
       r = new();
@@ -634,21 +653,8 @@ package fbk_tb_feature_pkg;
     endfunction
 
     task try_commit(fbk_cfg cfg, fbk_replica replica, bit expect_ok, string what);
-      bit      err;
-      longint unsigned seen;
-      int unsigned slot;
-      shadow_slot(slot);
-      commit_wave(cfg, replica, err);
-      check(err == !expect_ok, $sformatf("%s: %s at PRI_CYCLES %0d %s", what, cfg.sprint(), cfg.pri_cycles,
-                                         expect_ok ? "accepted" : "refused"));
-      if (!expect_ok) begin
-        expect_cause(CAUSE_BUDGET);
-        return;
-      end
-      if (err) return;
-      wait_state(slot, SLOT_READY, seen);
-      command(CMD_ABORT, err);
-      wait_state(slot, SLOT_FREE, seen);
+      try_wave_commit(cfg, replica, expect_ok, CAUSE_BUDGET,
+                      $sformatf("%s: %s at PRI_CYCLES %0d", what, cfg.sprint(), cfg.pri_cycles));
     endtask
 
     task try_reg_commit(fbk_cfg cfg, bit expect_ok, string what);
@@ -1518,21 +1524,9 @@ package fbk_tb_feature_pkg;
     endfunction
 
     task try_fill(fbk_cfg cfg, bit expect_ok, string what);
-      bit              err;
-      longint unsigned seen;
-      int unsigned     slot;
       cfg.pri_cycles = cfg.budget();
-      shadow_slot(slot);
-      commit_wave(cfg, random_replica(cfg.l_u), err);
-      check(err == !expect_ok, $sformatf("%s: %s %s", what, cfg.sprint(), expect_ok ? "accepted" : "refused"));
-      if (!expect_ok) begin
-        expect_cause(CAUSE_FILL);
-        return;
-      end
-      if (err) return;
-      wait_state(slot, SLOT_READY, seen);
-      command(CMD_ABORT, err);
-      wait_state(slot, SLOT_FREE, seen);
+      try_wave_commit(cfg, random_replica(cfg.l_u), expect_ok, CAUSE_FILL,
+                      $sformatf("%s: %s", what, cfg.sprint()));
     endtask
 
     task body();
