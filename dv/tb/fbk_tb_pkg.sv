@@ -629,6 +629,7 @@ package fbk_tb_pkg;
     fbk_axi_burst w_queue[$];
     fbk_axi_burst b_queue[$];
     bit           abort;
+    int unsigned  epoch;  // counts resets, so that a burst taken up before one is dropped after it
     int unsigned  aw_gap_pct = 30;
     int unsigned  bready_low_pct = 30;
     int unsigned  timeout = 400000;
@@ -652,6 +653,7 @@ package fbk_tb_pkg;
     endfunction
 
     function void clear();
+      epoch++;
       foreach (aw_queue[i]) aw_queue[i].cut = 1;
       foreach (w_queue[i]) w_queue[i].cut = 1;
       foreach (b_queue[i]) b_queue[i].cut = 1;
@@ -677,12 +679,14 @@ package fbk_tb_pkg;
     task run_aw();
       fbk_axi_burst b;
       bit           taken;
+      int unsigned  own_epoch;
       forever begin
         step();
         if (aw_queue.size() == 0) continue;
         b = aw_queue.pop_front();
+        own_epoch = epoch;
         if ($urandom_range(99) < aw_gap_pct) repeat ($urandom_range(5, 1)) step();
-        if (abort) begin
+        if (abort || epoch != own_epoch) begin
           b.cut = 1;
           continue;
         end
@@ -711,13 +715,16 @@ package fbk_tb_pkg;
     task run_w();
       fbk_axi_burst b;
       bit           taken;
+      int unsigned  own_epoch;
       forever begin
         step();
         if (w_queue.size() == 0) continue;
         b = w_queue.pop_front();
+        own_epoch = epoch;
         foreach (b.data[i]) begin
+          // A gap can outlast a short reset, so the epoch tells that the burst was cut
           repeat (b.gap[i]) step();
-          if (abort) begin
+          if (abort || epoch != own_epoch) begin
             b.cut = 1;
             break;
           end
@@ -732,6 +739,10 @@ package fbk_tb_pkg;
           end while (!taken && !abort);
           vif.wvalid = 1'b0;
           vif.wlast = 1'b0;
+          if (!taken) begin
+            b.cut = 1;
+            break;
+          end
         end
       end
     endtask
