@@ -1124,7 +1124,8 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
-  // Reset alone in mid-traffic on each port, first-cycle accesses, and the table master left running
+  // Reset of the block alone in mid-traffic, an access on every port in the first cycle after it, and the
+  // hazard of a table master that is neither reset nor drained
   class fbk_test_reset_ports extends fbk_test_reset_traffic;
     function new(fbk_env env);
       super.new(env);
@@ -1139,9 +1140,17 @@ package fbk_tb_feature_pkg;
       check(value == 0, "IRQ_ENABLE clear after reset");
     endtask
 
+    // Hand-driven inputs change just after a rising edge. One raised at a falling edge is taken at the next
+    // rising edge, while the handshake loops and the monitors, which sample at falling edges, miss it.
+    task align();
+      if (env.sys.clk_i !== 1'b1) @(posedge env.sys.clk_i);
+      #0.1;
+    endtask
+
     // One AXI beat driven by hand
     task w_beat(bit [63:0] data, bit last);
       bit taken;
+      align();
       env.axi_vif.wdata = data;
       env.axi_vif.wstrb = 8'hFF;
       env.axi_vif.wlast = last;
@@ -1158,6 +1167,7 @@ package fbk_tb_feature_pkg;
 
     task aw_beat(fbk_axi_burst b);
       bit taken;
+      align();
       env.axi_vif.awid = b.id;
       env.axi_vif.awaddr = b.addr;
       env.axi_vif.awlen = b.len;
@@ -1174,9 +1184,8 @@ package fbk_tb_feature_pkg;
       env.axi_drv.b_queue.push_back(b);
     endtask
 
-    // Block reset while the table master keeps going
-    task reset_block_only();
-      env.sys.rst_ni = 1'b0;
+    // What the testbench knows of the block, forgotten at its reset
+    function void forget_block();
       env.model.reset();
       env.in_mon.next_seq = 0;
       env.in_mon.open = 0;
@@ -1184,10 +1193,145 @@ package fbk_tb_feature_pkg;
       env.axi_drv.b_queue.delete();
       env.out_mon.seen.delete();
       env.sb.bin = 0;
+    endfunction
+
+    // Block reset while the table master keeps going
+    task reset_block_only();
+      env.sys.rst_ni = 1'b0;
+      forget_block();
       repeat (5) @(posedge env.sys.clk_i);
       #0.5;
       env.sys.rst_ni = 1'b1;
       repeat (2) @(posedge env.sys.clk_i);
+    endtask
+
+    // Beside first_cycle: the consumer is ready in the first cycle after reset and the block has nothing
+    // to send, and the APB access set up in that cycle completes without wait states
+    task first_cycle_more();
+      @(negedge env.sys.clk_i);
+      check(env.out_vif.tready && !env.out_vif.tvalid,
+            $sformatf("AXIS out ready in the first cycle after reset with TVALID low, TREADY %b TVALID %b",
+                      env.out_vif.tready, env.out_vif.tvalid));
+      @(negedge env.sys.clk_i);
+      check(env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready,
+            $sformatf("APB access set up in the first cycle after reset completes without wait states, PSEL %b PENABLE %b PREADY %b",
+                      env.apb_vif.psel, env.apb_vif.penable, env.apb_vif.pready));
+    endtask
+
+    // PRIs never closer than PRI_CYCLES, each started as a record begins on AXIS out, or at once when no
+    // output is due, until an input record and an output record are open together. At the PRI spacing the
+    // two rarely overlap on their own, since a PRI's beats take a small part of it.
+    task open_records(fbk_cfg cfg, int unsigned max_pris = 6);
+      int unsigned     sent;
+      longint unsigned start;
+      bit              due;
+      start = cycle;
+      sent = 0;
+      forever begin
+        wait_cycles(1);
+        if (env.in_mon.open && env.in_vif.tvalid && cycle - env.in_drv.last_start > 8 && env.sb.bin > 0) break;
+        due = !env.in_drv.started || cycle >= env.in_drv.last_start + cfg.pri_cycles;
+        if (env.in_drv.idle_now() && due && sent < max_pris &&
+            ((env.sb.bin > 0 && env.sb.bin < cfg.out_bins() / 4) || env.model.expected.size() == 0)) begin
+          stim.gap_pct = default_gap_pct;
+          send_pri(stim.make_pri(cfg.n_rec, 0));
+          sent++;
+        end
+        if (cycle - start > 2000000 || (sent == max_pris && env.in_drv.idle_now())) break;
+      end
+      info($sformatf("reset_ports: records open on both streams after %0d PRIs, %0d bins out", sent, env.sb.bin));
+    endtask
+
+    // Block reset alone with a transfer offered on every port through it. The stream source and the APB
+    // master are not reset, the table master has drained and offers its next burst, AW and W together,
+    // and the stream consumer is reset with the block and keeps TREADY high.
+    task reset_with_ports_held(fbk_replica replica);
+      fbk_axi_burst    b;
+      bit [31:0]       id;
+      string           port[5] = '{"AXIS in", "APB", "AW", "W", "AXIS out"};
+      bit              offer[5];
+      bit              accept[5];
+      bit              offered[5];
+      int unsigned     taken[5];
+      int unsigned     hold;
+      int unsigned     waited;
+      longint unsigned first;
+      longint unsigned w_cycle;
+      longint unsigned apb_cycle;
+
+      b = replica_burst(replica, 0, 4);
+      hold = $urandom_range(8, 3);
+      env.apb_drv.max_idle = 0;
+      env.out_mon.bp_pct = 0;
+      align();
+      env.sys.rst_ni = 1'b0;
+      forget_block();
+      fork
+        read(REG_ID, id);
+        aw_beat(b);
+        foreach (b.data[i]) w_beat(b.data[i], b.last[i]);
+        begin
+          repeat (hold) @(posedge env.sys.clk_i);
+          #0.5;
+          env.sys.rst_ni = 1'b1;
+        end
+
+        // Offers and handshakes until the synchronized release, then the first cycle
+        begin
+          forever begin
+            @(negedge env.sys.clk_i);
+            if (env.sys.rst_ni && env.cycles_out_of_reset >= 2) break;
+            offer = '{env.in_vif.tvalid, env.apb_vif.psel && env.apb_vif.penable, env.axi_vif.awvalid,
+                      env.axi_vif.wvalid, env.out_vif.tready};
+            accept = '{env.in_vif.tready, env.apb_vif.pready, env.axi_vif.awready, env.axi_vif.wready,
+                       env.out_vif.tvalid};
+            foreach (port[p]) begin
+              offered[p] |= offer[p];
+              if (offer[p] && accept[p]) taken[p]++;
+            end
+          end
+          first = cycle;
+          check(env.in_vif.tvalid && env.in_vif.tready, "AXIS in beat held through reset taken in the first cycle after it");
+          check(env.apb_vif.psel && env.apb_vif.penable, "APB access phase held into the first cycle after reset");
+          check(env.axi_vif.awvalid && env.axi_vif.awready, "AW held through reset taken in the first cycle after it");
+          check(env.out_vif.tready && !env.out_vif.tvalid, "AXIS out ready in the first cycle after reset with TVALID low");
+          w_cycle = 0;
+          apb_cycle = 0;
+          waited = 0;
+          forever begin
+            if (w_cycle == 0 && env.axi_vif.wvalid && env.axi_vif.wready) w_cycle = cycle;
+            if (apb_cycle == 0 && env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready) begin
+              apb_cycle = cycle;
+              check(!env.apb_vif.pslverr, "APB access held through reset completes without error");
+            end
+            if ((w_cycle != 0 && apb_cycle != 0) || waited == 16) break;
+            @(negedge env.sys.clk_i);
+            waited++;
+          end
+        end
+      join
+      info($sformatf("reset_ports: reset held %0d cycles, first cycle after it %0d, first W beat taken at %0d, APB access done at %0d",
+                     hold, first, w_cycle, apb_cycle));
+      foreach (port[p]) begin
+        check(offered[p], $sformatf("%s offered a transfer during reset", port[p]));
+        check(taken[p] == 0, $sformatf("%s took no transfer before the synchronized release (%0d taken)", port[p],
+                                       taken[p]));
+      end
+      check(w_cycle > first, "first W beat taken after its AW, not before or with it");
+
+      // The block saw no setup phase in reset, so the first cycle after it serves as one
+      check(apb_cycle == first || apb_cycle == first + 1,
+            $sformatf("APB access held through reset completes in the first or second cycle after it (%0d)",
+                      apb_cycle - first + 1));
+      check(id == ID_VALUE, $sformatf("ID read held through reset gives %08h", id));
+      waited = 0;
+      while (!b.done && waited < 200) begin
+        wait_cycles(1);
+        waited++;
+      end
+      check(b.done && b.bresp == RESP_OKAY && b.bid == b.id,
+            $sformatf("burst offered during reset ends with OKAY, BID %0d, AWID %0d", b.bid, b.id));
+      env.apb_drv.max_idle = 2;
     endtask
 
     task body();
@@ -1204,9 +1348,9 @@ package fbk_tb_feature_pkg;
       bit           err;
       bit [31:0]    lo;
       bit [31:0]    hi;
+      bit [31:0]    status;
+      bit [31:0]    framing;
       longint       energy;
-      longint unsigned start;
-      longint unsigned seen;
 
       cfg = new();
       if (!cfg.randomize() with {
@@ -1215,28 +1359,35 @@ package fbk_tb_feature_pkg;
             zmf == 0;
             ch_mask == 8'hFF;
             l_u <= 400;
+            n_rec >= 200;
           })
         $fatal(1, "no legal configuration");
       cfg.pri_cycles = spacing_for(cfg, 20);
       replica = random_replica(cfg.l_u);
 
+      // The table master and the consumer are reset with the block, the burst is cut and gets no B
       info("reset_ports: mid-record on AXIS in and out and mid-burst on AXI4 at once");
       setup_wave(cfg, replica);
       env.out_mon.bp_pct = 20;
       stim.randomize_mix(replica, cfg.n_rec);
-      send_pris(cfg, 3, cfg.pri_cycles);
-      start = cycle;
-      while (env.out_mon.beats < 8 * cfg.out_bins() + cfg.out_bins() / 3 && cycle - start < 2000000) wait_cycles(1);
+      open_records(cfg);
       b = replica_burst(replica, 0, 100);
       foreach (b.gap[i]) b.gap[i] = 2;
       env.axi_drv.aw_queue.push_back(b);
       while (b.aw_cycle == 0 && !b.cut) wait_cycles(1);
       wait_cycles(40);
       check(env.in_drv.busy, "input PRI open at the reset");
-      env.reset(.settle(2));
-      first_cycle(replica);
-      expect_clean();
+      check(env.in_mon.open, "input record open at the reset");
+      check(env.sb.bin > 0, $sformatf("output record open at the reset, %0d bins out", env.sb.bin));
+      check(b.aw_cycle != 0 && !b.done, "table burst open at the reset");
       env.out_mon.bp_pct = 0;
+      env.reset(.settle(2));
+      fork
+        first_cycle(replica);
+        first_cycle_more();
+      join
+      check(!b.done, "burst cut by the reset gets no B response");
+      expect_clean();
       cfg.pri_cycles = spacing_for(cfg, 0);
       setup_wave(cfg, replica);
       send_pris(cfg, 1, cfg.pri_cycles);
@@ -1252,14 +1403,47 @@ package fbk_tb_feature_pkg;
       command(CMD_WAVE_COMMIT, err);
       check(!err, "waveform commit accepted");
       wait_cycles(5000);
+      read(REG_STATUS, status);
+      check(slot_state(status, 1) == SLOT_COMPUTING, $sformatf("slot 1 computing at the reset, STATUS %08h", status));
       env.reset(.settle(2));
-      first_cycle(replica);
+      fork
+        first_cycle(replica);
+        first_cycle_more();
+      join
       expect_clean();
       setup_wave(cfg, replica);
       send_pris(cfg, 1, cfg.pri_cycles);
       drain();
 
-      // The table master is not reset: its leftover W beats become the next burst's data
+      // Source and APB master not reset, table master drained, consumer reset with the block
+      info("reset_ports: block reset alone in mid-record, a transfer offered on every port through it");
+      env.out_mon.bp_pct = 5;
+      default_gap_pct = 0;
+      stim.randomize_mix(replica, cfg.n_rec);
+      open_records(cfg);
+      default_gap_pct = 10;
+      check(env.in_mon.open && env.in_vif.tvalid, "input record open, a beat offered, at the reset");
+      check(env.sb.bin > 0, $sformatf("output record open at the reset, %0d bins out", env.sb.bin));
+      check(env.axi_drv.aw_queue.size() == 0 && env.axi_drv.w_queue.size() == 0 && env.axi_drv.b_queue.size() == 0,
+            "table master drained before the reset");
+      reset_with_ports_held(replica);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      wait_input_done();
+      wait_cycles(100);
+      expect_clean();
+      check(env.in_mon.next_seq == 1, $sformatf("one PRI started after the reset (%0d)", env.in_mon.next_seq));
+      expect_reg(REG_PRI_SEQ, 1, "PRI_SEQ after the reset and one PRI");
+      expect_reg(REG_CNT_INACT, 1, "CNT_INACT, the PRI after the reset dropped with nothing active");
+      read(REG_CNT_FRAMING, framing);
+      check(framing > 0, $sformatf("beats of the cut PRI after the reset counted as framing errors (%0d)", framing));
+      env.out_mon.bp_pct = 0;
+      setup_wave(cfg, replica);
+      send_pris(cfg, 1, cfg.pri_cycles);
+      drain();
+      expect_no_overrun();
+
+      // Outside the integration rule: the table master is neither reset nor drained, and its leftover W beats
+      // become the next burst's data, as the interface document warns
       info("reset_ports: block reset alone in mid-burst, table master left running");
       env.reset(.settle(2));
       b = new();
