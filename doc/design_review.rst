@@ -92,8 +92,8 @@ Findings
        remaining W beats were paired with its next burst.
      - Major
      - W beats only after their AW. The table master and the stream consumer
-       must be reset with the block (see R6).
-     - reset_traffic, reset_ports (fails, see the known issues)
+       must be reset with the block or drained first (see R6).
+     - reset_traffic, reset_ports
    * - 11
      - At small U the forward side limits the rate, and a check counting
        only inverse cycles passed a configuration that cannot meet its PRI.
@@ -150,4 +150,4 @@ Findings
      - Major
      - The recovery claim was dropped. The table master must be reset with
        the block or drained first, as the interface document states.
-     - reset_ports (fails, see the known issues)
+     - reset_ports

@@ -24,13 +24,6 @@ Failing tests
        egress and four count decrements before the slot became FREE, so no
        RTL fault was found. The test needs a way to learn the READY
        transition exactly.
-   * - reset_ports
-     - After a reset of the block alone with the table master left running
-       (review case R6), the testbench sees a B response before it sees the
-       next AW, and the following COMMIT never completes. The table port's
-       own assertions that every B follows an accepted AW, in AW order, hold
-       in the same run, so the testbench's AXI driver and monitor around the
-       reset are the first suspect. Not resolved.
 
 Targets and limits
 ------------------
@@ -100,6 +93,13 @@ Verification gaps
        survive and are equivalent by reasoning (a write past an array end,
        and a register read only under a valid bit), but no equivalence proof
        has been run, so they stand here.
+   * - APB access held through reset
+     - The interface does not say when an APB access completes whose setup
+       phase fell in a reset of the block alone. The block takes the first
+       cycle after the release as the setup phase and completes the access in
+       the second cycle, without error. reset_ports checks for that reading,
+       which the interface document should state, or else require the APB
+       master to be reset with the block.
    * - Class model
      - The model applies a W1C clear after an event of the same cycle,
        although the interface says the event wins. irq_causes corrects for

@@ -76,7 +76,9 @@ gain_table          Blind-range gain, GAIN_LEN, a gain table with a hole
 noise_est           Noise registers, gates, capture rule, NOISE_READY
 irq_causes          Every interrupt cause, W1C and the enable mask
 reset_traffic       Reset in mid-traffic, access in the first cycle after it
-reset_ports         Reset of the block alone on every port
+reset_ports         Reset of the block alone in mid-traffic with a transfer
+                    held through it on every port, and the leftover W beats
+                    of a table master that was not reset
 overload_wave       Waveform commit completing under sustained overload
 mission_latency     Latency and 5% backpressure at the mission's point
 file_case           38 cases from ``dv/tests/cases`` scored by the float model
