@@ -107,16 +107,61 @@ ZMF window: U·M <= gain table length    GAIN_LEN
 The compute budget compares what the configuration needs per PRI with
 PRI_CYCLES, the shortest PRI in clocks that the host will send. With C the
 number of enabled channels and r = 1 in real mode (0 in complex mode), the
-check passes when both hold:
+check passes when all three hold:
 
 * inverse side, with a reserve of one waveform frame and 5% output
   backpressure: ``20 · (C·U·N_fft + 16384) <= 19 · PRI_CYCLES``,
 * forward side, where a record holds one of the two spectrum buffers from its
   read to the end of its inverse frame:
-  ``C · ((1 + r)·N_fft + 4160 + U·N_fft) <= 2 · PRI_CYCLES``.
+  ``C · ((1 + r)·N_fft + 4160 + U·N_fft) <= 2 · PRI_CYCLES``,
+* latency side, below: ``L <= PRI_CYCLES`` and
+  ``L + G + N_fft + I + 16384 <= 2 · PRI_CYCLES``.
 
-The mission's operating point (eight channels, N_fft = 2,048, U = 8, real
-mode, PRI_CYCLES = 159,900) passes both.
+The latency side bounds the time from a PRI's TLAST to the last output beat of
+its last record, without output backpressure, when consecutive TLAST beats are
+at least PRI_CYCLES apart. It is built from these terms:
+
+* ``I = U·N_fft``, the length of one frame at the inverse input,
+* ``F = (1 + r)·N_fft + 4240``, from TLAST to the first word of the PRI's
+  first channel frame at the inverse input,
+* ``G = floor((C − 1)/2) · (I + max(I, F)) + ((C − 1) mod 2) · I``, from that
+  word to the first word of the PRI's last channel frame,
+* ``L = F + G + N_fft + U·N_rec + 16464``, from TLAST to the last output beat.
+
+F holds 10 cycles for the record bank to close and the first read to start,
+N_fft + 4,153 for the forward transform to fill a spectrum buffer, N_fft + 11
+for the split pass in real mode, up to 43 for planning the frame and the
+multiplier's pipeline, and 23 cycles of margin. Channel frames follow each
+other at the inverse input without a gap while spectra are ready. A record can
+only be read once the buffer of the record two places before it has been read
+for the last time, so when the forward transform is the slower side a pair of
+records takes up to I + F cycles at the inverse input. G counts each pair
+after the first record at the larger of that and 2·I, and a single record left
+over at I.
+
+The N_fft term is the one-time extra when records switch from real to complex
+mode, because the split pass of a real record waits until a complex record
+read after it has landed. The check adds it to every configuration, since it
+does not know the mode of the records before it. The U·N_rec + 16,464 term
+runs from the last frame's first word at the inverse input to the last output
+beat: 16,441 cycles through the inverse transform, U·N_rec − 1 cycles to the
+last emitted bin, 11 cycles through egress and 13 cycles of margin.
+
+The second condition covers a waveform frame of up to 16,384 words that
+starts directly after a PRI's last channel frame. It ends at most
+F + G + N_fft + I + 16,384 cycles after that PRI's TLAST. The next PRI's
+first channel frame is due F cycles after its own TLAST, at least PRI_CYCLES
+later, so it is delayed by at most G + N_fft + I + 16,384 − PRI_CYCLES.
+
+A waveform frame whose request arrives after a PRI's last channel frame has
+started can begin just before the next PRI's first channel frame is due, and
+then delays that PRI by up to the frame's length, U·N_fft of its slot. The
+latency side does not cover this case.
+
+The mission's operating point (eight channels, N_fft = 2,048, U = 8,
+N_rec = 2,000, PRI_CYCLES = 159,900) passes all three in both modes. Its
+latency side gives L = 157,536 in real mode and 155,488 in complex mode, and
+the second condition needs 307,040 and 304,992 against 319,800.
 
 The ZMF condition keeps the circular read of the last bins on the blanked
 zeros. Without it an echo just after M would wrap into the far bins of the
