@@ -1,8 +1,9 @@
 // Limit checks of a COMMIT on a register set and the waveform sizes it will
-// run with. The inputs are sampled with start_i and the result comes out four
+// run with. The inputs are sampled with start_i and the result comes out six
 // cycles later: sizes, fill length and channel count first, then sums, then the
-// budget products and the early causes, and last the budget compares. The gain
-// table check is reported on its own because NOT_LOADED ranks between them.
+// throughput products, the early causes and the latency terms, the throughput
+// compares and the latency sums, and last the latency compares. The gain table
+// check is reported on its own because NOT_LOADED ranks between them.
 `include "fbk_assert.svh"
 
 module fbk_commit_check
@@ -22,7 +23,7 @@ module fbk_commit_check
     output logic                 gain_short_o
 );
 
-  localparam int unsigned DEPTH = 4;
+  localparam int unsigned DEPTH = 6;
   localparam int unsigned SUM_W = IDX_W + 1;
   localparam int unsigned NFFT_MIN = 1 << NFFT_MIN_LOG2;
   localparam int unsigned UM_MAX = GAIN_MAX_N;
@@ -33,6 +34,13 @@ module fbk_commit_check
   localparam int unsigned BUDGET_W = PRI_CYC_W + 5;
   localparam int unsigned FRAME_W = SUM_W + 1;
   localparam int unsigned WF_RESERVE = INV_MAX_N;
+
+  // Latency side: the first record's forward time less (1 + r)*N_fft, and the
+  // inverse and egress time less U*N_rec
+  localparam int unsigned FIRST_CYCLES = 4240;
+  localparam int unsigned TAIL_CYCLES = 16464;
+  localparam int unsigned LAT_HEAD = FIRST_CYCLES + TAIL_CYCLES;
+  localparam int unsigned PAIR_W = 2;
 
   logic [   DEPTH-1:0] valid_q;
 
@@ -47,6 +55,7 @@ module fbk_commit_check
   logic [   SUM_W-1:0] fill_by_u    [4];
   logic [    LOG2_W:0] log2_span;
   logic [BUDGET_W-1:0] pri_19_d;
+  logic [BUDGET_W-1:0] emit_d;
 
   logic                size_bad_q;
   logic [   SUM_W-1:0] nfft_q;
@@ -64,6 +73,8 @@ module fbk_commit_check
   logic [  CHAN_W-1:0] chans_q;
   logic [BUDGET_W-1:0] pri_19_q;
   logic [BUDGET_W-1:0] pri_2_q;
+  logic [BUDGET_W-1:0] pri_1_q;
+  logic [BUDGET_W-1:0] emit_q;
   logic                gain_short_q;
 
   assign log2_span = {1'b0, wc_i.nfft_log2} + (LOG2_W + 1)'(wc_i.u_log2);
@@ -90,6 +101,9 @@ module fbk_commit_check
 
     pri_19_d = (BUDGET_W'(rs_i.pri_cycles) << 4) + (BUDGET_W'(rs_i.pri_cycles) << 1) +
         BUDGET_W'(rs_i.pri_cycles);
+
+    // U*N_rec bins up to the last one emitted
+    emit_d = BUDGET_W'(rs_i.n_rec) << wc_i.u_log2;
   end
 
   always_ff @(posedge clk_i) begin
@@ -109,6 +123,8 @@ module fbk_commit_check
     chans_q <= CHAN_W'($countones(rs_i.ch_mask));
     pri_19_q <= pri_19_d;
     pri_2_q <= BUDGET_W'(rs_i.pri_cycles) << 1;
+    pri_1_q <= BUDGET_W'(rs_i.pri_cycles);
+    emit_q <= emit_d;
     gain_short_q <= rs_i.zmf && (blank_up_d > SUM_W'(gain_len_i));
   end
 
@@ -119,6 +135,12 @@ module fbk_commit_check
   logic                fill_keep_bad_d;
   logic [BUDGET_W-1:0] inv_need_d;
   logic [ FRAME_W-1:0] fwd_frame_d;
+  logic [BUDGET_W-1:0] first_d;
+  logic [BUDGET_W-1:0] head_d;
+  logic [BUDGET_W-1:0] head_wave_d;
+  logic [BUDGET_W-1:0] nfft_sum_d;
+  logic [BUDGET_W-1:0] frame_sum_d;
+  logic [         2:0] later_d;
 
   logic                range_bad_q;
   logic [   SUM_W-1:0] left_q;
@@ -132,6 +154,15 @@ module fbk_commit_check
   logic [  CHAN_W-1:0] chans2_q;
   logic [BUDGET_W-1:0] pri_19_2_q;
   logic [BUDGET_W-1:0] pri_2_2_q;
+  logic [BUDGET_W-1:0] pri_1_2_q;
+  logic [BUDGET_W-1:0] span2_q;
+  logic [BUDGET_W-1:0] first_q;
+  logic [BUDGET_W-1:0] head_q;
+  logic [BUDGET_W-1:0] head_wave_q;
+  logic [BUDGET_W-1:0] nfft_sum_q;
+  logic [BUDGET_W-1:0] frame_sum_q;
+  logic [  PAIR_W-1:0] pairs_q;
+  logic                odd_q;
   logic                gain_short2_q;
 
   always_comb begin
@@ -144,6 +175,17 @@ module fbk_commit_check
     // C*U*N_fft plus one waveform frame, and the spectrum buffer hold per record
     inv_need_d = (BUDGET_W'(chans_q) << span_log2_q) + BUDGET_W'(WF_RESERVE);
     fwd_frame_d = (FRAME_W'(nfft_q) << real_q) + FRAME_W'(span_q) + FRAME_W'(FWD_HOLD);
+
+    // Latency terms: F, U*N_rec with the constants (and the waveform frame for
+    // the second condition), (2 + r)*N_fft, N_fft + U*N_fft, and the C - 1
+    // records after the first as pairs and one left over. For C = 8 the low
+    // three bits of C - 1 are 7, as they must be.
+    first_d = (BUDGET_W'(nfft_q) << real_q) + BUDGET_W'(FIRST_CYCLES);
+    head_d = emit_q + BUDGET_W'(LAT_HEAD);
+    head_wave_d = emit_q + BUDGET_W'(LAT_HEAD + WF_RESERVE);
+    nfft_sum_d = BUDGET_W'(nfft_q) + (BUDGET_W'(nfft_q) << real_q);
+    frame_sum_d = BUDGET_W'(nfft_q) + BUDGET_W'(span_q);
+    later_d = chans_q[2:0] - 3'd1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -159,20 +201,41 @@ module fbk_commit_check
     chans2_q <= chans_q;
     pri_19_2_q <= pri_19_q;
     pri_2_2_q <= pri_2_q;
+    pri_1_2_q <= pri_1_q;
+    span2_q <= BUDGET_W'(span_q);
+    first_q <= first_d;
+    head_q <= head_d;
+    head_wave_q <= head_wave_d;
+    nfft_sum_q <= nfft_sum_d;
+    frame_sum_q <= frame_sum_d;
+    pairs_q <= later_d[2:1];
+    odd_q <= later_d[0];
     gain_short2_q <= gain_short_q;
   end
 
-  // Stage 3: early causes and budget products
+  // Stage 3: early causes, throughput products and latency terms
   logic                  fill_bad;
   cause_e                early_d;
   logic   [BUDGET_W-1:0] inv_use_d;
   logic   [BUDGET_W-1:0] fwd_use_d;
+  logic   [BUDGET_W-1:0] pair_d;
+  logic   [BUDGET_W-1:0] base_d;
+  logic   [BUDGET_W-1:0] base_wave_d;
+  logic   [BUDGET_W-1:0] wave_extra_d;
 
   cause_e                early_q;
   logic   [BUDGET_W-1:0] inv_use_q;
   logic   [BUDGET_W-1:0] fwd_use_q;
   logic   [BUDGET_W-1:0] pri_19_3_q;
   logic   [BUDGET_W-1:0] pri_2_3_q;
+  logic   [BUDGET_W-1:0] pri_1_3_q;
+  logic   [BUDGET_W-1:0] span3_q;
+  logic   [BUDGET_W-1:0] pair_q;
+  logic   [BUDGET_W-1:0] base_q;
+  logic   [BUDGET_W-1:0] base_wave_q;
+  logic   [BUDGET_W-1:0] wave_extra_q;
+  logic   [  PAIR_W-1:0] pairs3_q;
+  logic                  odd3_q;
   logic                  gain_short3_q;
 
   always_comb begin
@@ -200,6 +263,13 @@ module fbk_commit_check
         fwd_use_d = fwd_use_d + (BUDGET_W'(fwd_frame_q) << b);
       end
     end
+
+    // A record pair takes I + max(I, F). The compare and both sums are formed
+    // side by side so that only a mux follows the adders.
+    pair_d = (first_q > span2_q) ? span2_q + first_q : span2_q << 1;
+    base_d = head_q + nfft_sum_q;
+    base_wave_d = head_wave_q + nfft_sum_q;
+    wave_extra_d = frame_sum_q + (odd_q ? span2_q << 1 : '0);
   end
 
   always_ff @(posedge clk_i) begin
@@ -208,20 +278,84 @@ module fbk_commit_check
     fwd_use_q <= fwd_use_d;
     pri_19_3_q <= pri_19_2_q;
     pri_2_3_q <= pri_2_2_q;
+    pri_1_3_q <= pri_1_2_q;
+    span3_q <= span2_q;
+    pair_q <= pair_d;
+    base_q <= base_d;
+    base_wave_q <= base_wave_d;
+    wave_extra_q <= wave_extra_d;
+    pairs3_q <= pairs_q;
+    odd3_q <= odd_q;
     gain_short3_q <= gain_short2_q;
   end
 
-  // Stage 4: budget compares and the cause in table order
+  // Stage 4: throughput compares and latency partial sums
+  logic   [BUDGET_W-1:0] pairs_need_d;
+  logic   [BUDGET_W-1:0] lat_part_d;
+  logic   [BUDGET_W-1:0] wave_part_d;
+
+  cause_e                early4_q;
+  logic                  inv_bad_q;
+  logic                  fwd_bad_q;
+  logic   [BUDGET_W-1:0] pairs_need_q;
+  logic   [BUDGET_W-1:0] lat_part_q;
+  logic   [BUDGET_W-1:0] wave_part_q;
+  logic   [BUDGET_W-1:0] pri_2_4_q;
+  logic   [BUDGET_W-1:0] pri_1_4_q;
+  logic                  gain_short4_q;
+
+  always_comb begin
+    pairs_need_d = (pairs3_q[1] ? pair_q << 1 : '0) + (pairs3_q[0] ? pair_q : '0);
+    lat_part_d   = base_q + (odd3_q ? span3_q : '0);
+    wave_part_d  = base_wave_q + wave_extra_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    early4_q <= early_q;
+    inv_bad_q <= inv_use_q > pri_19_3_q;
+    fwd_bad_q <= fwd_use_q > pri_2_3_q;
+    pairs_need_q <= pairs_need_d;
+    lat_part_q <= lat_part_d;
+    wave_part_q <= wave_part_d;
+    pri_2_4_q <= pri_2_3_q;
+    pri_1_4_q <= pri_1_3_q;
+    gain_short4_q <= gain_short3_q;
+  end
+
+  // Stage 5: latency L, and L + G + N_fft + I + 16384 for the waveform frame
+  cause_e                early5_q;
+  logic                  inv_bad5_q;
+  logic                  fwd_bad5_q;
+  logic   [BUDGET_W-1:0] lat_q;
+  logic   [BUDGET_W-1:0] lat_wave_q;
+  logic   [BUDGET_W-1:0] pri_2_5_q;
+  logic   [BUDGET_W-1:0] pri_1_5_q;
+  logic                  gain_short5_q;
+
+  always_ff @(posedge clk_i) begin
+    early5_q <= early4_q;
+    inv_bad5_q <= inv_bad_q;
+    fwd_bad5_q <= fwd_bad_q;
+    lat_q <= lat_part_q + pairs_need_q;
+    lat_wave_q <= wave_part_q + (pairs_need_q << 1);
+    pri_2_5_q <= pri_2_4_q;
+    pri_1_5_q <= pri_1_4_q;
+    gain_short5_q <= gain_short4_q;
+  end
+
+  // Stage 6: latency compares and the cause in table order
+  logic   lat_bad;
   logic   budget_bad;
   cause_e cause_d;
   cause_e cause_q;
-  logic   gain_short4_q;
+  logic   gain_short6_q;
 
-  assign budget_bad = (inv_use_q > pri_19_3_q) || (fwd_use_q > pri_2_3_q);
+  assign lat_bad = (lat_q > pri_1_5_q) || (lat_wave_q > pri_2_5_q);
+  assign budget_bad = inv_bad5_q || fwd_bad5_q || lat_bad;
 
   always_comb begin
-    if (early_q != CAUSE_NONE) begin
-      cause_d = early_q;
+    if (early5_q != CAUSE_NONE) begin
+      cause_d = early5_q;
     end else if (budget_bad) begin
       cause_d = CAUSE_BUDGET;
     end else begin
@@ -231,7 +365,7 @@ module fbk_commit_check
 
   always_ff @(posedge clk_i) begin
     cause_q <= cause_d;
-    gain_short4_q <= gain_short3_q;
+    gain_short6_q <= gain_short5_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,7 +378,7 @@ module fbk_commit_check
 
   assign done_o       = valid_q[DEPTH-1];
   assign cause_o      = cause_q;
-  assign gain_short_o = gain_short4_q;
+  assign gain_short_o = gain_short6_q;
 
   // Assertions
   `FBK_ASSERT(StartSpacedA, start_i |-> valid_q == '0)
@@ -254,5 +388,9 @@ module fbk_commit_check
   `FBK_ASSERT_KNOWN(DoneKnownA, done_o)
   `FBK_ASSERT_KNOWN(CauseKnownA, done_o ? cause_o : CAUSE_NONE)
   `FBK_ASSERT_KNOWN(GainShortKnownA, done_o ? gain_short_o : 1'b0)
+
+  // The latency side needs more than the forward side for every C, so a
+  // configuration that meets it always meets the forward side as well
+  `FBK_ASSERT(LatencyCoversForwardA, valid_q[DEPTH-2] && !lat_bad |-> !fwd_bad5_q)
 
 endmodule
