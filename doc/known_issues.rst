@@ -52,14 +52,29 @@ Targets and limits
      - At the mission's point the latency from TLAST to the last output beat
        is 155,452 cycles in real mode against 159,900 (mission_latency), a
        margin of 2.8%.
-   * - Latency at small PRIs
-     - The budget check counts throughput, not latency. In overload_wave a
-       configuration that passes the check shows a latency of 47,477 cycles
-       against a PRI of 34,493 cycles. The requirements set a latency target
-       only at the mission's point.
-   * - Forward budget
-     - The forward side of the budget does not count the one-time extra of
-       up to N_fft cycles when records switch from real to complex mode.
+   * - Waveform frame in the gap
+     - The latency side of the budget does not cover a waveform frame whose
+       request arrives after a PRI's last channel frame has started. The
+       start rule then lets the frame begin at any time in the idle gap,
+       also just before the next PRI's first channel frame, which waits for
+       the whole frame. In a probe run of the mission's point (real mode,
+       PRI_CYCLES 159,900) with a waveform commit of the same sizes issued
+       151,100 cycles after a PRI's TLAST, the next PRI's latency was 171,247
+       cycles, against 155,451 for the PRIs around it. The same probe with
+       the overload_wave configuration at its new budget (PRI_CYCLES 48,736)
+       gave 63,791 cycles against 47,479. A frame that starts only at the
+       boundary directly after a PRI's last channel frame, or after waiting
+       2·PRI_CYCLES, would fall inside the latency side. That rule lives in
+       the spectral multiplier and has not been changed.
+   * - Mode switch in the budget
+     - The latency side adds N_fft once for a switch from real to complex
+       mode, the wait of the split pass of a real record until the complex
+       record read after it has landed. When the complex record is read just
+       before the real one lands, that wait can reach N_fft + 4,144 cycles.
+       Both cases need records of two PRIs in the forward transform at once,
+       which the latency side rules out while TLAST beats are at least
+       PRI_CYCLES apart. This was found by reading the RTL and has not been
+       seen in a run.
 
 Verification gaps
 -----------------
