@@ -131,7 +131,8 @@ at least PRI_CYCLES apart. It is built from these terms:
 F holds 10 cycles for the record bank to close and the first read to start,
 N_fft + 4,153 for the forward transform to fill a spectrum buffer, N_fft + 11
 for the split pass in real mode, up to 43 for planning the frame and the
-multiplier's pipeline, and 23 cycles of margin. Channel frames follow each
+multiplier's pipeline, and 23 cycles of margin (34 in complex mode, which has
+no split pass). Channel frames follow each
 other at the inverse input without a gap while spectra are ready. A record can
 only be read once the buffer of the record two places before it has been read
 for the last time, so when the forward transform is the slower side a pair of
