@@ -15,15 +15,6 @@ Failing tests
 
    * - Item
      - Reason
-   * - swap_traffic
-     - The class model learns that a slot became READY from a STATUS read.
-       When the slot becomes READY between the test's last read and the next
-       PRI start, the engine swaps at that PRI, one PRI before the model and
-       the test's own bookkeeping expect it, and both report a wrong slot
-       state. A probe of seed 1 showed four records of the old slot reaching
-       egress and four count decrements before the slot became FREE, so no
-       RTL fault was found. The test needs a way to learn the READY
-       transition exactly.
 
 Targets and limits
 ------------------
@@ -115,10 +106,13 @@ Verification gaps
        the second cycle, without error. reset_ports checks for that reading,
        which the interface document should state, or else require the APB
        master to be reset with the block.
-   * - Class model
-     - The model applies a W1C clear after an event of the same cycle,
-       although the interface says the event wins. irq_causes corrects for
-       this in the test.
+   * - Swap timing in the model
+     - With SHADOW_READY as the only enabled cause, the model swaps at the
+       first PRI whose TUSER beat comes in or after the cycle in which
+       ``irq_o`` rises. The interface does not say how many cycles the engine
+       takes from a TUSER beat to its swap decision, so a TUSER beat within a
+       cycle or two of READY can be predicted at the wrong PRI. No run has
+       been seen to hit that window, and no test aims at it.
 
 Steps not yet done
 ------------------

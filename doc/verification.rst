@@ -16,9 +16,17 @@ the transaction-level class ``fbk_model``. The testbench's monitors pass it
 every APB access, every completed table burst and every input beat, and the
 scoreboard compares the predicted beats exactly. Two transitions depend on
 timing that a transaction model cannot know: a COMPUTING slot becoming READY
-and a RETIRED slot draining to FREE. The model takes each STATUS read as the
-truth for those, after checking that the transition is legal, so tests poll
-STATUS before they rely on one.
+and a RETIRED slot draining to FREE. For READY the testbench samples
+``irq_o`` in every cycle. While SHADOW_READY is enabled and clear, and every
+other enabled cause is predicted low, the cycle in which ``irq_o`` rises is
+the cycle the slot became READY, so the model swaps at exactly the PRI start
+the engine uses. swap_traffic runs this way, with SHADOW_READY as its only
+enabled cause. Otherwise the model takes each STATUS read as the truth for
+both transitions, after checking that the transition is legal, so tests poll
+STATUS before they rely on one. A STATUS read is allowed to show the state
+from before a PRI start for four cycles after its TUSER beat, and the
+COMPUTING state in the cycle ``irq_o`` rises, because the interface does not
+fix those latencies.
 
 ``dv/pymodel/fbk_float.py`` implements equations 19 to 22 of the tutorial
 (explicit circulant matrices at small sizes, the fast form elsewhere), the

@@ -552,17 +552,25 @@ package fbk_model_pkg;
     int  record_noise_count[$];
   endclass
 
-  // The model cannot see when a computation ends or when a RETIRED slot drains, so it takes
-  // every STATUS read as the truth for those transitions (after checking that they are legal),
-  // and CAUSE reads for the outcome of a computation. Tests must poll STATUS before relying on
-  // such a transition. Values that depend on that timing, or on points the interface leaves
-  // open, are returned with pred_valid low and checked here against every allowed value.
+  // The model cannot see when a computation ends or when a RETIRED slot drains. While SHADOW_READY
+  // is enabled and clear, and every other enabled cause is known to be low, the testbench's sample
+  // of irq_o in every cycle gives the exact cycle a slot becomes READY. Otherwise the model takes
+  // every STATUS read as the truth for those transitions (after checking that they are legal), and
+  // CAUSE reads for the outcome of a computation, so tests must poll STATUS before relying on such
+  // a transition. Values that depend on that timing, or on points the interface leaves open, are
+  // returned with pred_valid low and checked here against every allowed value.
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
   // A record's noise estimate counts as published once a later record has left egress, or
   // once expected[] is empty. A test that reads the noise registers or NOISE_READY exactly
   // must therefore drain the output and wait a few cycles first. Before that, each read is
   // checked against every value it may hold.
   class fbk_model;
+    // The interface leaves open how many cycles after a PRI start STATUS shows its swap, and a read
+    // that completes in the cycle irq_o shows SHADOW_READY can still show the slot COMPUTING. Reads
+    // this close to either event may show the state before it.
+    localparam int START_SLACK = 4;
+    localparam int READ_SLACK = 1;
+
     out_beat_t expected[$];
 
     // Last record computed, for debugging a mismatch
@@ -598,9 +606,10 @@ package fbk_model_pkg;
     int        rep_len[2];
     int        gain_len[2];
 
-    // Interrupts and cause
+    // Interrupts and cause; irq_event holds the bits set by events of the current cycle
     bit [IRQ_W-1:0] irq_val;
     bit [IRQ_W-1:0] irq_unknown;
+    bit [IRQ_W-1:0] irq_event;
     bit [IRQ_W-1:0] irq_enable;
     bit        ready_irq_taken;
     bit        refuse_irq_taken;
@@ -637,6 +646,12 @@ package fbk_model_pkg;
     // Output bookkeeping
     fbk_pri_info pris[$];
     longint    beats_pushed;
+
+    // Cycle count, STATUS as it was just before the last PRI start, and the cycles irq_o showed READY
+    longint    cycles;
+    longint    start_cycle;
+    bit [31:0] status_before_start;
+    longint    ready_cycle[2];
 
     function new();
       for (int s = 0; s < 2; s++) begin
@@ -678,6 +693,7 @@ package fbk_model_pkg;
       end
       irq_val = '0;
       irq_unknown = '0;
+      irq_event = '0;
       irq_enable = '0;
       ready_irq_taken = 1'b0;
       refuse_irq_taken = 1'b0;
@@ -707,6 +723,21 @@ package fbk_model_pkg;
       pri_accepted = 1'b0;
       pri_beats = 0;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
+      start_cycle = cycles - START_SLACK - 1;
+      status_before_start = '0;
+      ready_cycle = '{start_cycle, start_cycle};
+    endfunction
+
+    // Called once per clock cycle, before that cycle's port events
+    function void cycle_start();
+      cycles++;
+      irq_event = '0;
+    endfunction
+
+    // An interrupt cause set by an event of this cycle, which wins over a clear of the same cycle
+    function void raise(int cause);
+      irq_val[cause] = 1'b1;
+      irq_event[cause] = 1'b1;
     endfunction
 
     // Slots
@@ -978,7 +1009,7 @@ package fbk_model_pkg;
     function void refuse_commit(bit [3:0] causes[$]);
       cause_cands.delete();
       cause_cands.push_back(causes[0]);
-      irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
+      raise(IRQ_COMMIT_REFUSE);
     endfunction
 
     // Commands; returns PSLVERR
@@ -989,7 +1020,7 @@ package fbk_model_pkg;
       if (!(value == 32'd1 || value == 32'd2 || value == 32'd4)) begin
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
 
@@ -1116,12 +1147,24 @@ package fbk_model_pkg;
     function bit status_read(bit [31:0] rdata, output bit [31:0] pred);
       bit uncertain;
       slot_state_e seen;
+      int watched;
+      pred = status_value();
+      if (cycles - start_cycle <= START_SLACK && rdata[9:0] == status_before_start[9:0] &&
+          rdata[9:0] != pred[9:0])
+        return 1'b0;
+      for (int s = 0; s < 2; s++)
+        if (slot_state[s] == SLOT_READY && cycles - ready_cycle[s] <= READ_SLACK &&
+            slot_state_e'(s == 0 ? rdata[5:3] : rdata[8:6]) == SLOT_COMPUTING)
+          return 1'b0;
+
       uncertain = 1'b0;
       for (int s = 0; s < 2; s++) begin
         seen = slot_state_e'(s == 0 ? rdata[5:3] : rdata[8:6]);
         case (slot_state[s])
           SLOT_COMPUTING: begin
             uncertain = 1'b1;
+            if (seen == SLOT_READY && ready_watch(watched) && watched == s)
+              $error("model: slot %0d READY in STATUS while irq_o has not shown SHADOW_READY", s);
             if (seen == SLOT_READY || seen == SLOT_FREE) computation_ended(s, seen);
             else if (seen != SLOT_COMPUTING)
               $error("model: slot %0d COMPUTING seen as %0d (a PRI start may have met an unpolled READY)", s, seen);
@@ -1138,8 +1181,52 @@ package fbk_model_pkg;
       return !uncertain;
     endfunction
 
+    // Slot s is computing towards READY, and irq_o rises exactly when it gets there: SHADOW_READY is
+    // enabled and clear, and every other enabled cause is known to be low
+    function bit ready_watch(output int s);
+      bit [IRQ_W-1:0] others;
+      bit [IRQ_W-1:0] mask;
+      if (!irq_enable[IRQ_SHADOW_READY] || irq_val[IRQ_SHADOW_READY] || irq_unknown[IRQ_SHADOW_READY] ||
+          ready_irq_taken)
+        return 1'b0;
+      if (!computing_slot(s) || !ends_ready(s)) return 1'b0;
+      others = irq_enable;
+      others[IRQ_SHADOW_READY] = 1'b0;
+      if (others == 0) return 1'b1;
+      mask = irq_timing_base();
+      return ((irq_val | mask) & others) == 0;
+    endfunction
+
+    // irq_o in this cycle, sampled before the cycle's port events
+    function void irq_sample(bit irq);
+      bit [IRQ_W-1:0] mask;
+      int s;
+      if (ready_watch(s)) begin
+        if (irq) begin
+          computation_ended(s, SLOT_READY);
+          ready_cycle[s] = cycles;
+        end
+        return;
+      end
+
+      // With SHADOW_READY enabled alone, irq_o follows its predicted value
+      if (irq_enable == IRQ_W'(1 << IRQ_SHADOW_READY)) begin
+        mask = irq_timing_mask();
+        if (!mask[IRQ_SHADOW_READY] && irq != irq_val[IRQ_SHADOW_READY])
+          $error("model: irq_o %0d with SHADOW_READY alone enabled, expected %0d", irq, irq_val[IRQ_SHADOW_READY]);
+      end
+    endfunction
+
     // Interrupt bits whose value can change at a time the model cannot know
     function bit [IRQ_W-1:0] irq_timing_mask();
+      bit [IRQ_W-1:0] mask;
+      int s;
+      mask = irq_timing_base();
+      if (ready_watch(s)) mask[IRQ_SHADOW_READY] = 1'b0;
+      return mask;
+    endfunction
+
+    function bit [IRQ_W-1:0] irq_timing_base();
       bit [IRQ_W-1:0] mask;
       int unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi, s;
       egress_progress(unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi);
@@ -1327,7 +1414,7 @@ package fbk_model_pkg;
         if (!mapped(addr)) begin
           refused_lo++;
           refused_hi++;
-          irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+          raise(IRQ_REFUSED_WRITE);
           return 1'b1;
         end
         reg_read(addr, rdata, pred_rdata, pred_valid);
@@ -1338,13 +1425,13 @@ package fbk_model_pkg;
       if (!mapped(addr) || !writable(addr) || strb != 4'hf) begin
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
       if (addr inside {REG_SH_NFFT, REG_SH_U, REG_SH_LU} && slot_state[shadow_slot()] != SLOT_FREE) begin
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
       case (addr)
@@ -1354,7 +1441,7 @@ package fbk_model_pkg;
             noise_update();
             noise_clear_upto = records_pushed();
           end
-          irq_val &= ~wdata[IRQ_W-1:0];
+          irq_val &= ~(wdata[IRQ_W-1:0] & ~irq_event);
         end
         REG_IRQ_ENABLE: irq_enable = wdata[IRQ_W-1:0];
         REG_SH_M: sh_m = wdata[11:0];
@@ -1393,11 +1480,11 @@ package fbk_model_pkg;
       if (refuse) begin
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         if (wlast_bad) begin
           wlast_lo++;
           wlast_hi++;
-          irq_val[IRQ_WLAST] = 1'b1;
+          raise(IRQ_WLAST);
         end
         return 2'b10;
       end
@@ -1426,10 +1513,10 @@ package fbk_model_pkg;
       if (wlast_bad) begin
         wlast_lo++;
         wlast_hi++;
-        irq_val[IRQ_WLAST] = 1'b1;
+        raise(IRQ_WLAST);
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         gain_len[s] = 0;
         rep_len[s] = 0;
         return 2'b10;
@@ -1437,7 +1524,7 @@ package fbk_model_pkg;
       if (strobe_bad) begin
         refused_lo++;
         refused_hi++;
-        irq_val[IRQ_REFUSED_WRITE] = 1'b1;
+        raise(IRQ_REFUSED_WRITE);
         return 2'b10;
       end
 
@@ -1466,7 +1553,7 @@ package fbk_model_pkg;
       info.short_pri = kept < nrec;
       if (info.short_pri) begin
         cnt_short++;
-        irq_val[IRQ_SHORT_PRI] = 1'b1;
+        raise(IRQ_SHORT_PRI);
       end
       info.beats = 0;
       info.records = 0;
@@ -1505,12 +1592,15 @@ package fbk_model_pkg;
     endfunction
 
     function void pri_begin();
+      start_cycle = cycles;
+      status_before_start = status_value();
+
       // pending swap, before acceptance
       if (pend_valid) begin
         if (!pend_wave) begin
           act_rs = pend_rs;
           pend_valid = 1'b0;
-          irq_val[IRQ_SWAP_DONE] = 1'b1;
+          raise(IRQ_SWAP_DONE);
         end else if (slot_state[pend_slot] == SLOT_READY) begin
           if (act_valid) slot_state[act_slot] = SLOT_RETIRED;
           slot_state[pend_slot] = SLOT_ACTIVE;
@@ -1518,7 +1608,7 @@ package fbk_model_pkg;
           act_valid = 1'b1;
           act_rs = pend_rs;
           pend_valid = 1'b0;
-          irq_val[IRQ_SWAP_DONE] = 1'b1;
+          raise(IRQ_SWAP_DONE);
         end
       end
 
@@ -1529,7 +1619,7 @@ package fbk_model_pkg;
       pri_accepted = act_valid;
       if (!act_valid) begin
         cnt_inact++;
-        irq_val[IRQ_DROP_INACTIVE] = 1'b1;
+        raise(IRQ_DROP_INACTIVE);
       end
       pri_rs = act_rs;
       pri_slot = act_slot;
@@ -1540,13 +1630,13 @@ package fbk_model_pkg;
       if (tuser) begin
         if (pri_open) begin
           cnt_framing++;
-          irq_val[IRQ_FRAMING] = 1'b1;
+          raise(IRQ_FRAMING);
           pri_close();
         end
         pri_begin();
       end else if (!pri_open) begin
         cnt_framing++;
-        irq_val[IRQ_FRAMING] = 1'b1;
+        raise(IRQ_FRAMING);
         return;
       end
 

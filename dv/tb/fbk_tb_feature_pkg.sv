@@ -303,31 +303,98 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
-  // Waveform and register commits while PRIs run
+  // Waveform and register commits while PRIs run. SHADOW_READY is the only enabled cause, so the
+  // rise of irq_o gives the model and the test the exact cycle at which a slot becomes READY.
   class fbk_test_swap_traffic extends fbk_feature_test;
     function new(fbk_env env);
       super.new(env);
     endfunction
 
+    // Clear SHADOW_READY before a commit, so that its next rise on irq_o marks READY
+    task clear_ready();
+      write(REG_IRQ_STATUS, 32'd1 << IRQ_SHADOW_READY);
+    endtask
+
+    // First rise of irq_o after the given cycle
+    task wait_ready(longint unsigned after, output longint unsigned at, input int unsigned timeout = 4000000);
+      longint unsigned start;
+      start = cycle;
+      at = 0;
+      forever begin
+        foreach (env.irq_rises[i]) if (env.irq_rises[i] > after) begin
+          at = env.irq_rises[i];
+          return;
+        end
+        if (cycle - start > timeout) begin
+          check(0, $sformatf("irq_o shows SHADOW_READY within %0d cycles", timeout));
+          return;
+        end
+        wait_cycles(16);
+      end
+    endtask
+
+    // First PRI whose TUSER beat was taken at or after the given cycle, or -1
+    function int first_pri_from(longint unsigned at);
+      int first;
+      first = -1;
+      foreach (env.in_mon.tuser_cycle[seq])
+        if (env.in_mon.tuser_cycle[seq] >= at && (first < 0 || seq < first)) first = seq;
+      return first;
+    endfunction
+
+    // The swap PRI, once it has started, and STATUS a few cycles into it
+    task wait_swap(longint unsigned ready_at, output int seq, output bit [31:0] status);
+      seq = first_pri_from(ready_at);
+      while (seq < 0) begin
+        wait_cycles(16);
+        seq = first_pri_from(ready_at);
+      end
+      while (cycle < env.in_mon.tuser_cycle[seq] + 8) wait_cycles(1);
+      read_status(status);
+      info($sformatf("swap_traffic: READY at cycle %0d, PRI %0d starts at %0d, STATUS %08h", ready_at, seq,
+                     env.in_mon.tuser_cycle[seq], status));
+    endtask
+
+    // Once drained: the swap PRI carries the new sizes, the PRI before it the old ones, and that
+    // PRI's records were still leaving egress when the swap came
+    task check_swap(int seq, fbk_cfg old_cfg, fbk_cfg new_cfg, string what);
+      int unsigned beats_old;
+      int unsigned beats_new;
+      beats_old = env.out_mon.seq_beats.exists(seq - 1) ? env.out_mon.seq_beats[seq-1] : 0;
+      beats_new = env.out_mon.seq_beats.exists(seq) ? env.out_mon.seq_beats[seq] : 0;
+      check(beats_new == new_cfg.num_ch() * new_cfg.out_bins(),
+            $sformatf("%s: PRI %0d, the first after READY, has the new sizes (%0d beats, expected %0d)", what, seq,
+                      beats_new, new_cfg.num_ch() * new_cfg.out_bins()));
+      check(beats_old == old_cfg.num_ch() * old_cfg.out_bins(),
+            $sformatf("%s: PRI %0d has the old sizes (%0d beats, expected %0d)", what, seq - 1, beats_old,
+                      old_cfg.num_ch() * old_cfg.out_bins()));
+      check(env.out_mon.seq_last_cycle.exists(seq - 1) &&
+            env.out_mon.seq_last_cycle[seq-1] > env.in_mon.tuser_cycle[seq],
+            $sformatf("%s: records of the old slot in flight at the swap (last at %0d, swap at %0d)", what,
+                      env.out_mon.seq_last_cycle.exists(seq - 1) ? env.out_mon.seq_last_cycle[seq-1] : 0,
+                      env.in_mon.tuser_cycle[seq]));
+    endtask
+
     task body();
       fbk_cfg      cfg_a;
       fbk_cfg      cfg_b;
       fbk_cfg      cfg_s;
+      fbk_cfg      cfg_c;
       fbk_replica  rep_a;
       fbk_replica  rep_b;
       fbk_replica  rep_s;
-      fbk_cfg      cfg_c;
       fbk_replica  rep_c;
       int unsigned seq_s;
+      int          swap_ab;
+      int          swap_sc;
       bit          err;
       bit [31:0]   status;
       bit [31:0]   data;
       int unsigned spacing;
-      int unsigned old_slot;
-      int unsigned new_slot;
       longint unsigned seen;
+      longint unsigned ready_at;
+      longint unsigned commit_at;
       longint unsigned last_out;
-      int unsigned seq_ready;
 
       // Real mode at N_fft 4096 runs at the forward side's limit, so PRIs overlap and the swap
       // always meets old records in flight.
@@ -343,16 +410,16 @@ package fbk_tb_feature_pkg;
       rep_a = chirp(cfg_a.l_u);
       rep_b = random_replica(cfg_b.l_u);
       info($sformatf("swap_traffic: A %s, B %s, PRIs every %0d cycles", cfg_a.sprint(), cfg_b.sprint(), spacing));
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
       setup_wave(cfg_a, rep_a);
-      old_slot = 0;
-      new_slot = 1;
 
       info("swap_traffic: load and commit B under traffic, N_fft and U change");
       stim.randomize_mix(rep_a, 4096);
       send_pris(cfg_a, 2, spacing);
       wait_cycles(spacing / 2);
-      start_poller();
       send_pris(cfg_a, 8, spacing);
+      clear_ready();
+      commit_at = cycle;
       commit_wave(cfg_b, rep_b, err);
       check(!err, "waveform commit of B under traffic accepted");
 
@@ -369,18 +436,15 @@ package fbk_tb_feature_pkg;
       check(err, "SH_U write refused while the shadow slot is busy");
 
       // The swap comes at the first PRI start after READY, with the previous PRI still in flight
-      while (ready_seen[new_slot] == 0) wait_cycles(16);
-      seq_ready = ready_seq[new_slot];
-      wait_active(new_slot, status);
-      check(env.in_mon.next_seq == seq_ready + 1, $sformatf("swap at the first PRI start after READY: %0d PRI starts between",
-                                                          env.in_mon.next_seq - seq_ready));
-      check(slot_state(status, old_slot) == SLOT_RETIRED, $sformatf("old slot RETIRED with records in flight, STATUS %08h",
-                                                                    status));
+      wait_ready(commit_at, ready_at);
+      wait_swap(ready_at, swap_ab, status);
+      check(status[0] && status[2] == 1 && slot_state(status, 0) == SLOT_RETIRED,
+            $sformatf("slot 1 ACTIVE and slot 0 RETIRED with records in flight, STATUS %08h", status));
       expect_irq(IRQ_SWAP_DONE, 1, "SWAP_DONE after the swap");
-      wait_state(old_slot, SLOT_FREE, seen);
+      wait_state(0, SLOT_FREE, seen);
       wait_input_done();
-      stop_poller();
       drain();
+      check_swap(swap_ab, cfg_a, cfg_b, "A to B");
       read(REG_ACT_WAVE, data);
       check(data[3:0] == 10 && data[5:4] == 2, $sformatf("ACT_WAVE %08h after the swap", data));
 
@@ -410,47 +474,50 @@ package fbk_tb_feature_pkg;
       cfg_c.pri_cycles = cfg_s.pri_cycles;
       rep_s = random_replica(cfg_s.l_u);
       rep_c = random_replica(cfg_c.l_u);
+      clear_ready();
       setup_wave(cfg_s, rep_s);
       stim.randomize_mix(rep_s, cfg_s.n_rec);
       send_pris(cfg_s, 1, cfg_s.pri_cycles);
       drain();
       wait_state(1, SLOT_FREE, seen);
 
-      // C is committed while the first of two close PRIs runs, so its frame goes between them and the
-      // swap meets the second PRI's records in flight.
-      start_poller();
+      // C is committed after the first of two close PRIs, so its frame goes in between. The swap comes
+      // at the second PRI when C is READY by then, and at the third otherwise. Either way the records
+      // of the PRI before the swap are still in flight.
       seq_s = env.in_mon.next_seq;
       send_pris(cfg_s, 1, cfg_s.pri_cycles);
       send_pris(cfg_s, 1, 25000);
       while (!env.in_mon.tlast_cycle.exists(seq_s)) wait_cycles(16);
+      clear_ready();
+      commit_at = cycle;
       commit_wave(cfg_c, rep_c, err);
       check(!err, "waveform commit of C between two small-window PRIs accepted");
       send_pris(cfg_c, 1, 30000);
+      wait_ready(commit_at, ready_at);
       wait_input_done();
-      wait_active(1, status);
-      check(slot_state(status, 0) == SLOT_RETIRED, $sformatf("small-window slot RETIRED with records in flight, STATUS %08h",
-                                                             status));
-      info($sformatf("swap_traffic: PRI %0d TLAST at %0d, swap seen at %0d", seq_s + 1,
-                     env.in_mon.tlast_cycle.exists(seq_s + 1) ? env.in_mon.tlast_cycle[seq_s + 1] : 0, cycle));
+      if (first_pri_from(ready_at) < 0) send_pris(cfg_c, 1, 30000);
+      wait_swap(ready_at, swap_sc, status);
+      check(swap_sc == seq_s + 1 || swap_sc == seq_s + 2, $sformatf("swap to C at PRI %0d, one of the two after %0d",
+                                                                    swap_sc, seq_s));
+      check(status[0] && status[2] == 1 && slot_state(status, 0) == SLOT_RETIRED,
+            $sformatf("small-window slot RETIRED with records in flight, STATUS %08h", status));
+      wait_input_done();
       wait_state(0, SLOT_FREE, seen);
-      last_out = env.out_mon.seq_last_cycle.exists(seq_s + 1) ? env.out_mon.seq_last_cycle[seq_s + 1] : 0;
-      info($sformatf("swap_traffic: slot 0 FREE at cycle %0d, last small-window output beat so far at cycle %0d", seen,
-                     last_out));
+      last_out = env.out_mon.seq_last_cycle.exists(swap_sc - 1) ? env.out_mon.seq_last_cycle[swap_sc-1] : 0;
+      info($sformatf("swap_traffic: slot 0 FREE at cycle %0d, last output beat of PRI %0d at cycle %0d", seen,
+                     swap_sc - 1, last_out));
       check(last_out != 0 && seen > last_out && seen - last_out >= 15000,
             "slot 0 stays RETIRED until the last frame has left egress");
       rep_s = random_replica(cfg_s.l_u);
+      clear_ready();
       commit_wave(cfg_s, rep_s, err);
       check(!err, "immediate reload and commit of slot 0 accepted");
-      for (int q = seq_s; q < seq_s + 3; q++)
-        info($sformatf("swap_traffic: PRI %0d TLAST %0d last output %0d", q,
-                       env.in_mon.tlast_cycle.exists(q) ? env.in_mon.tlast_cycle[q] : 0,
-                       env.out_mon.seq_last_cycle.exists(q) ? env.out_mon.seq_last_cycle[q] : 0));
       wait_state(0, SLOT_READY, seen);
       send_pris(cfg_s, 2, cfg_s.pri_cycles);
       wait_input_done();
       wait_state(1, SLOT_FREE, seen);
-      stop_poller();
       drain();
+      check_swap(swap_sc, cfg_s, cfg_c, "small window to C");
       read_status(status);
       check(status[2] == 0 && slot_state(status, 0) == SLOT_ACTIVE && slot_state(status, 1) == SLOT_FREE,
             $sformatf("STATUS %08h after the reload", status));
@@ -1013,9 +1080,6 @@ package fbk_tb_feature_pkg;
       #0.1;
       env.apb_drv.idle();
       env.in_drv.idle();
-
-      // The model applies the clear after the beat of the same cycle, and the interface says the event wins
-      env.model.irq_val[IRQ_FRAMING] = 1'b1;
       read(REG_IRQ_STATUS, data);
       check(data[IRQ_FRAMING], $sformatf("FRAMING event in the cycle of its clear wins, IRQ_STATUS %03h", data));
       read(REG_CNT_FRAMING, count_after);

@@ -787,6 +787,7 @@ package fbk_tb_pkg;
     bit [15:0]   next_seq;
     bit [15:0]   current;
     bit          open;
+    longint unsigned tuser_cycle[int];
     longint unsigned tlast_cycle[int];
 
     function new(virtual fbk_axis_in_if vif);
@@ -803,6 +804,7 @@ package fbk_tb_pkg;
         // PRI sequence numbers as the engine counts them, for latency figures
         if (vif.tuser) begin
           current = next_seq;
+          tuser_cycle[current] = cycle;
           next_seq++;
           open = 1;
         end
@@ -906,6 +908,7 @@ package fbk_tb_pkg;
     longint unsigned beats;
     longint unsigned last_beat_cycle;
     longint unsigned seq_last_cycle[int];
+    int unsigned seq_beats[int];
     int unsigned sat_beats;
     int          dump_fd;
 
@@ -933,6 +936,7 @@ package fbk_tb_pkg;
       beats++;
       last_beat_cycle = cycle;
       seq_last_cycle[int'(beat.tuser[18:3])] = cycle;
+      seq_beats[int'(beat.tuser[18:3])]++;
       if (beat.tuser[19]) sat_beats++;
       if (dump_fd != 0)
         $fdisplay(dump_fd, "%0d %0d %0d %0d %0d %0d", beat.tuser[2:0], beat.tuser[18:3], beat.tuser[19],
@@ -1041,6 +1045,8 @@ package fbk_tb_pkg;
     fbk_scoreboard          sb;
     longint unsigned        watchdog;
     int unsigned            cycles_out_of_reset;
+    bit                     irq_last;
+    longint unsigned        irq_rises[$];
 
     function new(virtual fbk_sys_if sys, virtual fbk_axis_in_if in_vif, virtual fbk_axis_out_if out_vif,
                  virtual fbk_apb_if apb_vif, virtual fbk_axi_w_if axi_vif);
@@ -1081,11 +1087,14 @@ package fbk_tb_pkg;
     endtask
 
     // Every port is sampled mid-cycle and handed to the model in one fixed order, so that events of one
-    // clock edge reach the model as the design orders them: input beat, table response, register access.
+    // clock edge reach the model as the design orders them: irq_o, which shows the state the cycle
+    // started with, then input beat, table response and register access.
     task monitor();
       forever begin
         @(negedge sys.clk_i);
+        model.cycle_start();
         check_reset_outputs();
+        sample_irq();
         in_mon.sample(model, cycles_out_of_reset);
         axi_mon.sample(model);
         apb_mon.sample(model);
@@ -1098,6 +1107,18 @@ package fbk_tb_pkg;
         end
       end
     endtask
+
+    // irq_o for the model, and the cycles at which it rose. Kept in the environment rather than in a
+    // monitor object, because one more object would change the random streams of every seed.
+    function void sample_irq();
+      if (!sys.rst_ni || cycles_out_of_reset < 2) begin
+        irq_last = 0;
+        return;
+      end
+      model.irq_sample(sys.irq);
+      if (sys.irq && !irq_last) irq_rises.push_back(cycle);
+      irq_last = sys.irq;
+    endfunction
 
     // Outputs held low in reset and until the second clock edge after its release
     function void check_reset_outputs();
