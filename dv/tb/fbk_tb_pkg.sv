@@ -1454,6 +1454,22 @@ package fbk_tb_pkg;
     task expect_no_overrun();
       expect_reg(REG_CNT_OVERRUN, 0, "CNT_OVERRUN");
     endtask
+
+    // One random configuration at U = 1 for each N_fft from 2^first_log2 to 2^last_log2, with fewer
+    // PRIs from N_fft 2,048 up
+    task sweep_sizes(string name, int unsigned first_log2, int unsigned last_log2, bit zmf, int unsigned num_pri,
+                     int unsigned num_pri_large);
+      fbk_cfg     cfg;
+      fbk_replica replica;
+      for (int unsigned n = first_log2; n <= last_log2; n++) begin
+        cfg = new();
+        random_cfg(cfg, n, zmf);
+        replica = random_replica(cfg.l_u);
+        info($sformatf("%s: %s", name, cfg.sprint()));
+        run_config(cfg, replica, (n >= 11) ? num_pri_large : num_pri);
+      end
+      expect_no_overrun();
+    endtask
   endclass
 
   class fbk_test_mf_sizes extends fbk_test;
@@ -1462,16 +1478,7 @@ package fbk_tb_pkg;
     endfunction
 
     task body();
-      fbk_cfg     cfg;
-      fbk_replica replica;
-      for (int unsigned n = 8; n <= 12; n++) begin
-        cfg = new();
-        random_cfg(cfg, n, 0);
-        replica = random_replica(cfg.l_u);
-        info($sformatf("mf_sizes: %s", cfg.sprint()));
-        run_config(cfg, replica, (n >= 11) ? 2 : 3);
-      end
-      expect_no_overrun();
+      sweep_sizes("mf_sizes", 8, 12, 0, 3, 2);
     endtask
   endclass
 
@@ -1602,16 +1609,7 @@ package fbk_tb_pkg;
     endfunction
 
     task body();
-      fbk_cfg     cfg;
-      fbk_replica replica;
-      for (int unsigned n = 8; n <= 10; n++) begin
-        cfg = new();
-        random_cfg(cfg, n, 1);
-        replica = random_replica(cfg.l_u);
-        info($sformatf("zmf_window: %s", cfg.sprint()));
-        run_config(cfg, replica, 2);
-      end
-      expect_no_overrun();
+      sweep_sizes("zmf_window", 8, 10, 1, 2, 2);
     endtask
   endclass
 
