@@ -972,18 +972,31 @@ package fbk_model_pkg;
       if (rs.ch_mask == 0) causes.push_back(CAUSE_MASK);
 
       chans = $countones(rs.ch_mask);
-      if (!budget_ok(chans, n, u, rs.real_mode, rs.pri_cycles)) causes.push_back(CAUSE_BUDGET);
+      if (!budget_ok(chans, n, u, rs.real_mode, nrec, rs.pri_cycles)) causes.push_back(CAUSE_BUDGET);
     endfunction
 
     // Compute budget: inverse side with one waveform frame and 5% backpressure, forward side
-    // with the spectrum buffer held from the read to the end of the inverse frame
-    static function bit budget_ok(int chans, int nfft_log2, int u_log2, bit real_mode, int pri_cycles);
-      longint nf, un, inv_need, fwd_need;
+    // with the spectrum buffer held from the read to the end of the inverse frame, and latency
+    // side from TLAST to the last output beat, also with a waveform frame after the last channel
+    // frame of a PRI
+    static function bit budget_ok(int chans, int nfft_log2, int u_log2, bit real_mode, int n_rec, int pri_cycles);
+      longint nf, un, frame, first, spread, latency, inv_need, fwd_need, pri;
       nf = longint'(1) << nfft_log2;
       un = longint'(1) << u_log2;
+      pri = longint'(pri_cycles);
       inv_need = 20 * (chans * un * nf + longint'(INV_MAX_N));
       fwd_need = chans * ((1 + real_mode) * nf + longint'(FWD_HOLD) + un * nf);
-      return inv_need <= 19 * longint'(pri_cycles) && fwd_need <= 2 * longint'(pri_cycles);
+
+      // frame length at the inverse input, TLAST to the first channel frame, and from there to the last
+      frame = un * nf;
+      first = (1 + real_mode) * nf + 4240;
+      spread = 0;
+      if (chans >= 1)
+        spread = ((chans - 1) / 2) * (frame + ((frame > first) ? frame : first)) + ((chans - 1) % 2) * frame;
+      latency = first + spread + nf + un * n_rec + 16464;
+
+      return inv_need <= 19 * pri && fwd_need <= 2 * pri && latency <= pri &&
+             latency + spread + nf + frame + 16384 <= 2 * pri;
     endfunction
 
     // The ZMF window multiplies its first U·M bins by loaded gain entries
