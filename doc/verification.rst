@@ -77,7 +77,10 @@ no_active           PRIs before any commit
 swap_traffic        Waveform swaps under traffic, reload of a retired slot
 abort_frame         ABORT while the waveform frame is in the inverse
 commit_mid_burst    COMMIT during a replica burst
-budget              Compute budget on both sides of its formula
+budget              Compute budget at the edge of each side that can bind, with
+                    waveform and register commits
+budget_latency      Budget edge over a spread of N_fft, U, channel counts and
+                    modes, then TLAST to last output beat within PRI_CYCLES
 fill_edge           Commit checks at the exact edges of the fill conditions
 counter_saturation  A counter stops at 65,535
 gain_table          Blind-range gain, GAIN_LEN, a gain table with a hole

@@ -396,20 +396,23 @@ package fbk_tb_feature_pkg;
       longint unsigned commit_at;
       longint unsigned last_out;
 
-      // Real mode at N_fft 4096 runs at the forward side's limit, so PRIs overlap and the swap
-      // always meets old records in flight.
+      // Real mode at N_fft 4096 runs close to the forward side's limit. PRI_CYCLES passes the whole
+      // budget, but the PRIs come at the pace of the inverse and forward sides alone, faster than
+      // PRI_CYCLES promises, so that PRIs overlap and the swap always meets old records in flight.
       cfg_a = new();
       cfg_a.set(12, 0, $urandom_range(1000, 100), 0, 4096);
       cfg_a.real_mode = 1;
       cfg_b = new();
       random_sizes(cfg_b, 10, 2, 0, 0, 8'hFF);
-      spacing = (cfg_a.budget() > cfg_b.budget()) ? cfg_a.budget() : cfg_b.budget();
+      spacing = (cfg_a.budget_throughput() > cfg_b.budget_throughput()) ? cfg_a.budget_throughput() :
+                                                                          cfg_b.budget_throughput();
       spacing += 1000;
-      cfg_a.pri_cycles = spacing;
-      cfg_b.pri_cycles = spacing;
+      cfg_a.pri_cycles = (cfg_a.budget() > cfg_b.budget()) ? cfg_a.budget() : cfg_b.budget();
+      cfg_b.pri_cycles = cfg_a.pri_cycles;
       rep_a = chirp(cfg_a.l_u);
       rep_b = random_replica(cfg_b.l_u);
-      info($sformatf("swap_traffic: A %s, B %s, PRIs every %0d cycles", cfg_a.sprint(), cfg_b.sprint(), spacing));
+      info($sformatf("swap_traffic: A %s, B %s, PRIs every %0d cycles, PRI_CYCLES %0d", cfg_a.sprint(), cfg_b.sprint(),
+                     spacing, cfg_a.pri_cycles));
       write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
       setup_wave(cfg_a, rep_a);
 
@@ -713,7 +716,8 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
-  // Compute budget at the mission point and one cycle below each side
+  // Compute budget at the mission point and one cycle below the side that binds, for each side
+  // that can bind
   class fbk_test_budget extends fbk_feature_test;
     function new(fbk_env env);
       super.new(env);
@@ -734,29 +738,52 @@ package fbk_tb_feature_pkg;
       else expect_cause(CAUSE_BUDGET);
     endtask
 
+    // Accepted at the given PRI_CYCLES and refused one cycle below
+    task edge_commit(fbk_cfg cfg, fbk_replica replica, int unsigned limit, string what);
+      cfg.pri_cycles = limit;
+      try_commit(cfg, replica, 1, $sformatf("%s at its limit", what));
+      cfg.pri_cycles = limit - 1;
+      try_commit(cfg, replica, 0, $sformatf("%s one cycle short", what));
+    endtask
+
+    task edge_reg_commit(fbk_cfg cfg, int unsigned limit, string what);
+      cfg.pri_cycles = limit;
+      try_reg_commit(cfg, 1, $sformatf("%s at its limit", what));
+      cfg.pri_cycles = limit - 1;
+      try_reg_commit(cfg, 0, $sformatf("%s one cycle short", what));
+    endtask
+
+    function void show(fbk_cfg cfg);
+      info($sformatf("budget: %s needs %0d cycles on the inverse side, %0d on the forward side, %0d on the latency side",
+                     cfg.sprint(), cfg.budget_inverse(), cfg.budget_forward(), cfg.budget_latency()));
+    endfunction
+
     task body();
       fbk_cfg      cfg;
       fbk_cfg      probe_cfg;
       fbk_replica  replica;
-      int unsigned inverse_min;
-      int unsigned forward_min;
+      int unsigned forward_binds;
 
-      // Mission point: 8 channels, N_fft 2,048, U 8, real mode, PRI_CYCLES 159,900
+      // Mission point: 8 channels, N_fft 2,048, U 8, N_rec 2,000, real mode, PRI_CYCLES 159,900
       cfg = new();
       cfg.set(11, 3, 800, 80, 2000);
       cfg.real_mode = 1;
       cfg.pri_cycles = 159900;
       replica = chirp(cfg.l_u);
-      inverse_min = cfg.budget_inverse();
-      forward_min = cfg.budget_forward();
-      info($sformatf("budget: mission point needs %0d cycles on the inverse side and %0d on the forward side",
-                     inverse_min, forward_min));
-      check(inverse_min == 155217, $sformatf("inverse-side minimum %0d, 155,217 by the formula", inverse_min));
+      show(cfg);
+      check(cfg.budget_inverse() == 155217, $sformatf("inverse-side minimum %0d, 155,217 by the formula",
+                                                      cfg.budget_inverse()));
+      check(cfg.budget_latency() == 157536, $sformatf("latency-side minimum %0d, 157,536 by the formula",
+                                                      cfg.budget_latency()));
       try_commit(cfg, replica, 1, "mission point");
-      cfg.pri_cycles = inverse_min;
-      try_commit(cfg, replica, 1, "inverse side at its limit");
-      cfg.pri_cycles = inverse_min - 1;
-      try_commit(cfg, replica, 0, "inverse side one cycle short");
+      edge_commit(cfg, replica, cfg.budget_latency(), "latency side");
+
+      // Shorter records: the inverse side binds
+      cfg.set(11, 3, 800, 80, 1000);
+      cfg.real_mode = 0;
+      show(cfg);
+      check(cfg.budget() == cfg.budget_inverse() && cfg.budget_latency() < cfg.budget_inverse(), "inverse side binds");
+      edge_commit(cfg, replica, cfg.budget_inverse(), "inverse side");
 
       // Register commits against an active slot of the mission sizes
       probe_cfg = new();
@@ -767,37 +794,185 @@ package fbk_tb_feature_pkg;
       stim.randomize_mix(replica, probe_cfg.n_rec);
       send_pris(probe_cfg, 1, probe_cfg.pri_cycles);
       drain();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.real_mode = 1;
       cfg.pri_cycles = 159900;
       try_reg_commit(cfg, 1, "mission point");
-      cfg.pri_cycles = inverse_min;
-      try_reg_commit(cfg, 1, "inverse side at its limit");
-      cfg.pri_cycles = inverse_min - 1;
-      try_reg_commit(cfg, 0, "inverse side one cycle short");
+      edge_reg_commit(cfg, cfg.budget_latency(), "latency side");
       cfg.real_mode = 0;
-      cfg.pri_cycles = cfg.budget();
-      try_reg_commit(cfg, 1, "complex mode at its limit");
-      cfg.pri_cycles = cfg.budget() - 1;
-      try_reg_commit(cfg, 0, "complex mode one cycle short");
+      check(cfg.budget_latency() == 155488, $sformatf("complex-mode latency-side minimum %0d, 155,488 by the formula",
+                                                      cfg.budget_latency()));
+      edge_reg_commit(cfg, cfg.budget(), "complex mode");
+      cfg.n_rec = 1000;
+      edge_reg_commit(cfg, cfg.budget_inverse(), "inverse side with shorter records");
 
-      // N_fft 4,096 with U 1 in real mode: only the forward side fails one cycle short
+      // One channel, N_fft 4,096, U 4 in complex mode: the condition with a waveform frame binds
+      cfg = new();
+      cfg.set(12, 2, 400, 40, 1000, 0, 8'h10);
+      cfg.real_mode = 0;
+      replica = chirp(cfg.l_u);
+      show(cfg);
+      check(cfg.budget() == cfg.budget_latency() && cfg.budget_latency() > cfg.budget_inverse(),
+            "latency side binds through the waveform-frame condition");
+      edge_commit(cfg, replica, cfg.budget(), "waveform-frame condition");
+
+      // The forward side binds nowhere: the latency side exceeds it at every size, mode and channel count
+      forward_binds = 0;
+      for (int c = 1; c <= NUM_CH; c++)
+        for (int n = 8; n <= 12; n++)
+          for (int u = 0; u <= 3 && n + u <= 14; u++)
+            for (int r = 0; r < 2; r++) begin
+              cfg.set(n, u, 1, 0, 1, 0, 8'((1 << c) - 1));
+              cfg.real_mode = r;
+              if (cfg.budget_forward() >= cfg.budget()) forward_binds++;
+            end
+      info($sformatf("budget: the forward side binds in %0d configurations", forward_binds));
+
+      // N_fft 4,096 with U 1 in real mode met the forward side alone before the latency side came in
       cfg = new();
       cfg.set(12, 0, 500, 0, 4096);
       cfg.real_mode = 1;
       replica = chirp(cfg.l_u);
-      inverse_min = cfg.budget_inverse();
-      forward_min = cfg.budget_forward();
-      info($sformatf("budget: %s needs %0d cycles on the inverse side and %0d on the forward side", cfg.sprint(),
-                     inverse_min, forward_min));
-      check(forward_min == 65792 && inverse_min < forward_min - 1, "forward side binds");
-      cfg.pri_cycles = forward_min;
-      try_commit(cfg, replica, 1, "forward side at its limit");
-      cfg.pri_cycles = forward_min - 1;
-      try_commit(cfg, replica, 0, "forward side one cycle short, inverse side met");
+      show(cfg);
+      check(cfg.budget_forward() == 65792 && cfg.budget_inverse() < cfg.budget_forward(), "forward side above the inverse side");
+      cfg.pri_cycles = cfg.budget_forward();
+      try_commit(cfg, replica, 0, "forward side met, latency side short");
+      edge_commit(cfg, replica, cfg.budget(), "latency side");
       cfg.real_mode = 0;
-      cfg.pri_cycles = cfg.budget();
-      try_commit(cfg, replica, 1, "complex mode at its limit");
-      cfg.pri_cycles = cfg.budget() - 1;
-      try_commit(cfg, replica, 0, "complex mode one cycle short");
+      edge_commit(cfg, replica, cfg.budget(), "complex mode");
+    endtask
+  endclass
+
+  // Budget edge and latency over a spread of N_fft, U, channel counts and modes: refused one cycle
+  // below the need with cause BUDGET, accepted at it, and then every PRI's last output beat within
+  // PRI_CYCLES of its TLAST without output backpressure
+  class fbk_test_budget_latency extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Channel mask with the given number of channels, at random places
+    function bit [7:0] random_mask(int unsigned chans);
+      int unsigned order[NUM_CH];
+      bit [7:0]    mask;
+      foreach (order[c]) order[c] = c;
+      order.shuffle();
+      mask = '0;
+      for (int unsigned i = 0; i < chans; i++) mask[order[i]] = 1'b1;
+      return mask;
+    endfunction
+
+    function string binding(fbk_cfg cfg);
+      if (cfg.budget() == cfg.budget_inverse()) return "inverse";
+      if (cfg.budget() == cfg.budget_forward()) return "forward";
+      return "latency";
+    endfunction
+
+    // Refused at need - 1, then accepted at need with the replica already loaded
+    task commit_at_need(fbk_cfg cfg, fbk_replica replica, output bit ok);
+      bit          err;
+      int unsigned slot;
+      int unsigned need;
+      need = cfg.budget();
+      wait_shadow_free();
+      shadow_slot(slot);
+      cfg.pri_cycles = need - 1;
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, $sformatf("commit at PRI_CYCLES %0d, one below the need, refused", need - 1));
+      expect_cause(CAUSE_BUDGET);
+      expect_irq(IRQ_COMMIT_REFUSE, 1, "COMMIT_REFUSED after the budget refusal");
+      write(REG_IRQ_STATUS, 32'd1 << IRQ_COMMIT_REFUSE);
+      expect_irq(IRQ_COMMIT_REFUSE, 0, "COMMIT_REFUSED cleared");
+
+      cfg.pri_cycles = need;
+      write(REG_SH_PRI_CYC, need);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, $sformatf("commit at PRI_CYCLES %0d, the need, accepted", need));
+      ok = !err;
+      if (ok) wait_slot(slot, SLOT_READY);
+    endtask
+
+    task body();
+      // N_fft log2, U log2, channels, real mode, and N_rec range
+      int unsigned points[12][6] = '{
+        '{8, 0, 1, 0, 1, 256},
+        '{8, 3, 2, 1, 1, 256},
+        '{9, 1, 3, 0, 1, 512},
+        '{9, 2, 8, 1, 1, 512},
+        '{10, 0, 5, 1, 1, 1024},
+        '{10, 1, 8, 0, 1, 1024},
+        '{10, 3, 6, 0, 1, 512},
+        '{11, 1, 4, 1, 1, 2048},
+        '{11, 3, 8, 0, 100, 1000},
+        '{12, 0, 2, 0, 1, 4096},
+        '{12, 1, 7, 1, 1, 4096},
+        '{12, 2, 1, 0, 850, 1900}
+      };
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      bit [7:0]    mask;
+      bit          ok;
+      int unsigned seq0;
+      int unsigned num_pri = 3;
+      longint      lat;
+      longint      worst;
+      real         ratio;
+      real         worst_ratio;
+
+      // overload_wave's first configuration at the PRI_CYCLES the inverse and forward sides alone allowed
+      cfg = new();
+      cfg.set(10, 1, 100, 40, 1000);
+      cfg.pri_cycles = cfg.budget_throughput();
+      check(cfg.pri_cycles == 34493 && cfg.budget() > cfg.pri_cycles,
+            $sformatf("overload_wave's configuration needs %0d cycles, more than %0d", cfg.budget(), cfg.pri_cycles));
+      try_wave_commit(cfg, random_replica(cfg.l_u), 0, CAUSE_BUDGET,
+                      $sformatf("overload_wave's configuration at PRI_CYCLES %0d", cfg.pri_cycles));
+
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+      worst_ratio = 0.0;
+      foreach (points[i]) begin
+        cfg = new();
+        mask = random_mask(points[i][2]);
+        if (!cfg.randomize() with {
+              nfft_log2 == points[i][0];
+              u_log2 == points[i][1];
+              zmf == 0;
+              ch_mask == mask;
+              n_rec inside {[points[i][4]:points[i][5]]};
+              l_u <= 300;
+            })
+          $fatal(1, "no legal configuration for sweep point %0d", i);
+        cfg.real_mode = points[i][3];
+        check(cfg.legal(), $sformatf("sweep configuration %s is legal", cfg.sprint()));
+        replica = random_replica(cfg.l_u);
+        info($sformatf("budget_latency: %s needs %0d cycles (inverse %0d, forward %0d, latency %0d), %s side binds",
+                       cfg.sprint(), cfg.budget(), cfg.budget_inverse(), cfg.budget_forward(), cfg.budget_latency(),
+                       binding(cfg)));
+        commit_at_need(cfg, replica, ok);
+        if (!ok) continue;
+
+        // PRIs at exactly PRI_CYCLES, without gaps, so that TLAST beats are PRI_CYCLES apart
+        stim.randomize_mix(replica, cfg.n_rec);
+        seq0 = env.in_mon.next_seq;
+        send_pris(cfg, num_pri, cfg.pri_cycles);
+        drain();
+        worst = 0;
+        for (int s = seq0; s < seq0 + num_pri; s++) begin
+          lat = latency(s);
+          check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d: TLAST to last output beat %0d cycles, PRI_CYCLES %0d",
+                                                            s, lat, cfg.pri_cycles));
+          if (lat > worst) worst = lat;
+        end
+        ratio = real'(worst) / real'(cfg.pri_cycles);
+        if (ratio > worst_ratio) worst_ratio = ratio;
+        info($sformatf("budget_latency: worst latency %0d cycles of %0d (%0.3f)", worst, cfg.pri_cycles, ratio));
+      end
+      info($sformatf("budget_latency: highest latency over PRI_CYCLES %0.3f", worst_ratio));
+      expect_no_overrun();
     endtask
   endclass
 
@@ -1599,7 +1774,8 @@ package fbk_tb_feature_pkg;
       int unsigned seq0;
       int unsigned bound;
 
-      // Overload: PRIs as fast as the input allows, so a channel frame is always ready
+      // Overload: PRI_CYCLES passes the budget, but the PRIs come as fast as the input allows, far
+      // faster than it promises, so a channel frame is always ready
       cfg = new();
       cfg.set(10, 1, 100, 40, 1000);
       cfg.pri_cycles = cfg.budget();
@@ -1812,6 +1988,7 @@ package fbk_tb_feature_pkg;
     fbk_test_abort_frame      abort_frame;
     fbk_test_commit_mid_burst commit_mid_burst;
     fbk_test_budget           budget;
+    fbk_test_budget_latency   budget_latency;
     fbk_test_gain_table       gain_table;
     fbk_test_noise_est        noise_est;
     fbk_test_irq_causes       irq_causes;
@@ -1827,6 +2004,7 @@ package fbk_tb_feature_pkg;
       "abort_frame": begin abort_frame = new(env); return abort_frame; end
       "commit_mid_burst": begin commit_mid_burst = new(env); return commit_mid_burst; end
       "budget": begin budget = new(env); return budget; end
+      "budget_latency": begin budget_latency = new(env); return budget_latency; end
       "gain_table": begin gain_table = new(env); return gain_table; end
       "noise_est": begin noise_est = new(env); return noise_est; end
       "irq_causes": begin irq_causes = new(env); return irq_causes; end

@@ -124,8 +124,26 @@ package fbk_tb_pkg;
       return (longint'(num_ch()) * ((1 + real_mode) * nfft() + FWD_HOLD + upsample() * nfft()) + 1) / 2;
     endfunction
 
-    function int unsigned budget();
+    // Latency side: TLAST to the first channel frame at the inverse input, on to the last channel
+    // frame, and the time to the last output beat, with a waveform frame after the last channel frame
+    function int unsigned budget_latency();
+      longint frame, first, spread, latency, with_frame;
+      frame = longint'(upsample()) * nfft();
+      first = (1 + real_mode) * nfft() + 4240;
+      spread = 0;
+      if (num_ch() > 0)
+        spread = ((num_ch() - 1) / 2) * (frame + ((frame > first) ? frame : first)) + ((num_ch() - 1) % 2) * frame;
+      latency = first + spread + nfft() + longint'(upsample()) * n_rec + 16464;
+      with_frame = (latency + spread + nfft() + frame + 16384 + 1) / 2;
+      return (latency > with_frame) ? latency : with_frame;
+    endfunction
+
+    function int unsigned budget_throughput();
       return (budget_inverse() > budget_forward()) ? budget_inverse() : budget_forward();
+    endfunction
+
+    function int unsigned budget();
+      return (budget_latency() > budget_throughput()) ? budget_latency() : budget_throughput();
     endfunction
 
     // Blind-range gain entries the ZMF window needs
