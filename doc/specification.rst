@@ -154,10 +154,13 @@ F + G + N_fft + I + 16,384 cycles after that PRI's TLAST. The next PRI's
 first channel frame is due F cycles after its own TLAST, at least PRI_CYCLES
 later, so it is delayed by at most G + N_fft + I + 16,384 − PRI_CYCLES.
 
-A waveform frame whose request arrives after a PRI's last channel frame has
-started can begin just before the next PRI's first channel frame is due, and
-then delays that PRI by up to the frame's length, U·N_fft of its slot. The
-latency side does not cover this case.
+The start rule of the waveform frame (Waveform slots and commits, below) keeps
+every other start outside the normal flow of PRIs. A frame that has waited
+2·PRI_CYCLES can start at any frame boundary and then delays the next PRI by
+up to the frame's length, U·N_fft of its slot. That happens only when PRIs
+come faster than PRI_CYCLES, or when a waveform commit is issued while no
+PRIs arrive and the stream resumes within that frame, and the latency side
+does not cover it.
 
 The mission's operating point (eight channels, N_fft = 2,048, U = 8,
 N_rec = 2,000, PRI_CYCLES = 159,900) passes all three in both modes. Its
@@ -419,11 +422,14 @@ transform it stays COMPUTING until that frame has left, with the write-back
 suppressed from the ABORT on, and then returns to FREE. A waveform commit during that time is refused with
 SLOT_BUSY, so an aborted result never reaches a later computation.
 
-The waveform frame starts at a frame boundary of the inverse when no channel
-frame is ready and either no record is upstream of the multiplier, or the last
-channel frame was the last record of its PRI. A frame that has waited
-2·PRI_CYCLES starts at the next frame boundary regardless, which bounds the
-wait under overload.
+The waveform frame starts only at the frame boundary directly after the last
+channel frame of a PRI, back to back with it, and only when no channel frame is
+ready there. Starting anywhere later in the idle gap would let it begin just
+before the next PRI's first channel frame and delay that PRI by the whole
+frame. A frame that has waited 2·PRI_CYCLES starts at the next frame boundary
+regardless, which bounds the wait under overload and when no PRIs arrive.
+Before the first record after reset the wait limit is zero, so the first
+waveform commit starts its frame at once.
 
 Reset
 -----

@@ -3,6 +3,8 @@
 // transform to egress. The waveform unit owns the replica slots and borrows
 // the inverse transform for its waveform frame. The scheduler holds the
 // registers, commits and slot states.
+`include "fbk_assert.svh"
+
 module fbk_top
   import fbk_pkg::*;
 (
@@ -76,7 +78,6 @@ module fbk_top
   logic                           rd_eof;
   cpx16_t                         rd_data;
   desc_t                          rd_desc;
-  logic                           ing_idle;
 
   // Spectrum hand-over
   logic                           spec_valid;
@@ -175,8 +176,7 @@ module fbk_top
       .rd_sof_o       (rd_sof),
       .rd_eof_o       (rd_eof),
       .rd_data_o      (rd_data),
-      .rd_desc_o      (rd_desc),
-      .idle_o         (ing_idle)
+      .rd_desc_o      (rd_desc)
   );
 
   fbk_fwd u_fwd (
@@ -225,7 +225,6 @@ module fbk_top
       .wf_pb_i        (wf_pb),
       .wf_sb_i        (wf_sb),
       .wf_start_o     (wf_start),
-      .upstream_idle_i(ing_idle & fwd_idle),
       .inv_valid_o    (inv_in_valid),
       .inv_sof_o      (inv_in_sof),
       .inv_data_o     (inv_in_data),
@@ -375,5 +374,9 @@ module fbk_top
       .slot_info_i    (slot_info),
       .irq_o          (irq_o)
   );
+
+  // Assertions
+  `FBK_ASSERT(a_idle_holds_no_spectrum, fwd_idle |-> !spec_valid, clk_i, rst_n)
+  `FBK_ASSERT(a_wave_start_on_request, wf_start |-> wf_req, clk_i, rst_n)
 
 endmodule

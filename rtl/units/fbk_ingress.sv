@@ -37,8 +37,7 @@ module fbk_ingress
     output logic   rd_sof_o,
     output logic   rd_eof_o,
     output cpx16_t rd_data_o,
-    output desc_t  rd_desc_o,
-    output logic   idle_o
+    output desc_t  rd_desc_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -111,7 +110,6 @@ module fbk_ingress
   logic  [   BANK_W-1:0] ram_rdata    [NUM_BANKS];
   logic  [NUM_BANKS-1:0] rd_ram_en;
   logic  [   ADDR_W-1:0] rd_ram_addr;
-  logic                  reader_busy;
 
   // |x| of a 16-bit part, with |-32768| = 32768
   function automatic logic [SAMPLE_W-1:0] part_magnitude(input logic [15:0] part);
@@ -351,16 +349,13 @@ module fbk_ingress
       .rd_sof_o      (rd_sof_o),
       .rd_eof_o      (rd_eof_o),
       .rd_data_o     (rd_data_o),
-      .rd_desc_o     (reader_desc),
-      .busy_o        (reader_busy)
+      .rd_desc_o     (reader_desc)
   );
 
   always_comb begin
     rd_desc_o = reader_desc;
     rd_desc_o.in_shift = input_shift(bank_max_q[reader_desc.bank][reader_desc.chan]);
   end
-
-  assign idle_o = !(|busy_q) && !reader_busy;
 
   // Assertions
   `FBK_ASSERT(a_tready_high, $past(rst_ni) |-> s_axis_tready_o)

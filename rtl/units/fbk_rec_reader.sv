@@ -26,8 +26,7 @@ module fbk_rec_reader
     output logic   rd_sof_o,
     output logic   rd_eof_o,
     output cpx16_t rd_data_o,
-    output desc_t  rd_desc_o,
-    output logic   busy_o
+    output desc_t  rd_desc_o
 );
 
   localparam int unsigned ADDR_W = FWD_MAX_LOG2;
@@ -303,7 +302,6 @@ module fbk_rec_reader
   assign rd_eof_o   = rd_valid_o && out_eof_q;
   assign rd_data_o  = out_data_q;
   assign rd_desc_o  = desc_q;
-  assign busy_o     = (state_q != RD_IDLE) || v1_q || v2_q || v3_q || out_valid_q;
 
   // Assertions
 `ifdef FBK_ASSERTIONS_ON

@@ -39,7 +39,6 @@ module fbk_specmul
     input  logic [PEAK_W-1:0] wf_pb_i,
     input  logic [  L1_W-1:0] wf_sb_i,
     output logic              wf_start_o,
-    input  logic              upstream_idle_i,
 
     // Inverse input
     output logic       inv_valid_o,
@@ -114,6 +113,7 @@ module fbk_specmul
   // Arbiter
   logic                           boundary;
   logic                           ch_pending;
+  logic                           wave_window;
   logic                           pick_wave;
   logic                           pick_ch;
   logic                           start_frame;
@@ -241,8 +241,11 @@ module fbk_specmul
   // Frame arbitration at the boundary
   assign boundary = !active_q || last_word;
   assign ch_pending = spec_valid_i || !ch_idle;
-  assign pick_wave  = wf_done && wf_req_i
-                      && (urgent_q || (!ch_pending && (upstream_idle_i || last_lip_q)));
+  // The waveform frame may only follow a PRI's last channel frame back to back,
+  // where the latency side of the budget accounts for it. A frame in the idle
+  // gap could start just before the next PRI's first frame and delay it whole.
+  assign wave_window = last_word && !wave_q && last_lip_q;
+  assign pick_wave  = wf_done && wf_req_i && (urgent_q || (!ch_pending && wave_window));
   assign pick_ch = ch_done && !pick_wave;
   assign start_frame = adv_i && boundary && (pick_wave || pick_ch);
   assign wf_start_o = start_frame && pick_wave;
