@@ -105,22 +105,17 @@ module fbk_ram_1p #(
     endcase
   endfunction
 
-  // Footprint of the tiles with their halos
-  function automatic longint unsigned kind_cost(input int unsigned kind);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
-    cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
-    return 64'(rows * cols) * (kind_size_x(kind) + 2 * HALO) * (kind_size_y(kind) + 2 * HALO);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      if (kind_cost(kind) < kind_cost(best)) best = kind;
+  // Shape table for the choice
+  function automatic fbk_ram_pkg::shape_table_t shape_table();
+    fbk_ram_pkg::shape_table_t shapes;
+    shapes = '0;
+    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
+      shapes[kind].depth  = kind_depth(kind);
+      shapes[kind].width  = kind_width(kind);
+      shapes[kind].size_x = 32'(kind_size_x(kind));
+      shapes[kind].size_y = 32'(kind_size_y(kind));
     end
-    return best;
+    return shapes;
   endfunction
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
@@ -137,7 +132,9 @@ module fbk_ram_1p #(
 
   end else begin : g_macros
 
-    localparam int unsigned KIND = best_kind();
+    localparam int unsigned KIND = fbk_ram_pkg::best_shape(
+        shape_table(), NUM_KINDS, DEPTH, WIDTH, HALO
+    );
     localparam int unsigned TILE_DEPTH = kind_depth(KIND);
     localparam int unsigned TILE_WIDTH = kind_width(KIND);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
