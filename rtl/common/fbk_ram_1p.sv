@@ -3,10 +3,14 @@
 // placement halos, take the least area. Read data appears one cycle after a
 // read and holds until the next read, also across writes. The macros do not
 // hold their output across a write, so a hold register sits behind the tiles.
+// With GROUP_ROWS set, the request is registered once for every group of that
+// many macro rows, which keeps wide nets off the macro pins and adds a cycle
+// to every access.
 module fbk_ram_1p #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned GROUP_ROWS = 0,
+    localparam int unsigned ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              en_i,
@@ -22,6 +26,7 @@ module fbk_ram_1p #(
   localparam int unsigned NUM_KINDS = 15;
   // Placement halo around every macro, in units of 10 nm
   localparam longint unsigned HALO = 200;
+  localparam bit IN_REG = GROUP_ROWS > 0;
 
   // Macro shapes
   function automatic int unsigned kind_depth(input int unsigned kind);
@@ -122,10 +127,28 @@ module fbk_ram_1p #(
 
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic mem_en;
+    logic mem_we;
+    logic [ADDR_W-1:0] mem_addr;
+    logic [WIDTH-1:0] mem_wdata;
+
+    if (IN_REG) begin : g_in_reg
+      always_ff @(posedge clk_i) begin
+        mem_en <= en_i;
+        mem_we <= we_i;
+        mem_addr <= addr_i;
+        mem_wdata <= wdata_i;
+      end
+    end else begin : g_in_wire
+      assign mem_en = en_i;
+      assign mem_we = we_i;
+      assign mem_addr = addr_i;
+      assign mem_wdata = wdata_i;
+    end
 
     always_ff @(posedge clk_i) begin
-      if (en_i && we_i) mem_q[addr_i] <= wdata_i;
-      if (en_i && !we_i) rdata_q <= mem_q[addr_i];
+      if (mem_en && mem_we) mem_q[mem_addr] <= mem_wdata;
+      if (mem_en && !mem_we) rdata_q <= mem_q[mem_addr];
     end
 
     assign rdata_o = rdata_q;
@@ -142,11 +165,20 @@ module fbk_ram_1p #(
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PAD_W = COLS * TILE_WIDTH;
+    localparam int unsigned GROUP_SIZE = IN_REG ? GROUP_ROWS : ROWS;
+    localparam int unsigned GROUPS = (ROWS + GROUP_SIZE - 1) / GROUP_SIZE;
 
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0] row;
     logic [PAD_W-1:0] wdata_pad;
     logic [PAD_W-1:0] tile_rdata[2**ROW_W];
+    logic [ROWS-1:0] row_ce;
+    logic [ROWS-1:0] tile_ce;
+    logic [ROWS-1:0] tile_we;
+    logic [TILE_ADDR_W-1:0] tile_row_addr[ROWS];
+    logic [PAD_W-1:0] tile_wdata[ROWS];
+    logic tile_read;
+    logic [ROW_W-1:0] tile_read_row;
     logic [ROW_W-1:0] row_q;
     logic fresh_q;
     logic [WIDTH-1:0] hold_q;
@@ -167,17 +199,61 @@ module fbk_ram_1p #(
       assign tile_rdata[r] = '0;
     end
 
+    // Row enables
+    for (genvar r = 0; r < ROWS; r++) begin : g_row_ce
+      assign row_ce[r] = en_i && (row == ROW_W'($unsigned(r)));
+    end
+
+    // Request registers, one set per group of rows
+    for (genvar g = 0; g < GROUPS; g++) begin : g_groups
+      localparam int unsigned FIRST = g * GROUP_SIZE;
+      localparam int unsigned COUNT = (ROWS - FIRST < GROUP_SIZE) ? ROWS - FIRST : GROUP_SIZE;
+
+      logic [COUNT-1:0] ce;
+      logic we;
+      logic [TILE_ADDR_W-1:0] addr;
+      logic [PAD_W-1:0] wdata;
+
+      // The groups hold equal values, so keep stops synthesis from joining
+      // their registers back into one that drives every macro.
+      if (IN_REG) begin : g_in_reg
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          ce <= row_ce[FIRST+:COUNT];
+          we <= we_i;
+          addr <= tile_addr;
+          wdata <= wdata_pad;
+        end
+      end else begin : g_in_wire
+        assign ce = row_ce[FIRST+:COUNT];
+        assign we = we_i;
+        assign addr = tile_addr;
+        assign wdata = wdata_pad;
+      end
+
+      for (genvar i = 0; i < COUNT; i++) begin : g_member
+        assign tile_ce[FIRST+i] = ce[i];
+        assign tile_we[FIRST+i] = we;
+        assign tile_row_addr[FIRST+i] = addr;
+        assign tile_wdata[FIRST+i] = wdata;
+      end
+    end
+
     // Tile array
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic ce;
+      logic we;
+      logic [TILE_ADDR_W-1:0] addr;
 
-      assign ce = en_i && (row == ROW_W'($unsigned(r)));
+      assign ce   = tile_ce[r];
+      assign we   = tile_we[r];
+      assign addr = tile_row_addr[r];
 
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         logic [TILE_WIDTH-1:0] wd;
         logic [TILE_WIDTH-1:0] rd;
 
-        assign wd = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign wd = tile_wdata[r][c*TILE_WIDTH+:TILE_WIDTH];
         assign tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] = rd;
 
         case (KIND)
@@ -185,8 +261,8 @@ module fbk_ram_1p #(
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -195,8 +271,8 @@ module fbk_ram_1p #(
             fakeram7_256x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -205,8 +281,8 @@ module fbk_ram_1p #(
             fakeram7_256x32 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -215,8 +291,8 @@ module fbk_ram_1p #(
             fakeram7_256x34 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -225,8 +301,8 @@ module fbk_ram_1p #(
             fakeram7_128x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -235,8 +311,8 @@ module fbk_ram_1p #(
             fakeram7_64x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -245,8 +321,8 @@ module fbk_ram_1p #(
             fakeram7_64x28 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -255,8 +331,8 @@ module fbk_ram_1p #(
             fakeram7_64x25 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -265,8 +341,8 @@ module fbk_ram_1p #(
             fakeram7_64x21 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -275,8 +351,8 @@ module fbk_ram_1p #(
             fakeram_256x128 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -285,8 +361,8 @@ module fbk_ram_1p #(
             fakeram_256x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -295,8 +371,8 @@ module fbk_ram_1p #(
             fakeram_512x8 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -305,8 +381,8 @@ module fbk_ram_1p #(
             fakeram_64x22 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -315,8 +391,8 @@ module fbk_ram_1p #(
             fakeram_64x20 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -326,8 +402,8 @@ module fbk_ram_1p #(
             fakeram_32x46 u_macro (
                 .clk    (clk_i),
                 .ce_in  (ce),
-                .we_in  (we_i),
-                .addr_in(tile_addr),
+                .we_in  (we),
+                .addr_in(addr),
                 .wd_in  (wd),
                 .rd_out (rd)
             );
@@ -337,9 +413,19 @@ module fbk_ram_1p #(
     end
 
     // Read row and hold
+    if (IN_REG) begin : g_read_reg
+      always_ff @(posedge clk_i) begin
+        tile_read <= en_i && !we_i;
+        if (en_i && !we_i) tile_read_row <= row;
+      end
+    end else begin : g_read_wire
+      assign tile_read = en_i && !we_i;
+      assign tile_read_row = row;
+    end
+
     always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) row_q <= row;
-      fresh_q <= en_i && !we_i;
+      if (tile_read) row_q <= tile_read_row;
+      fresh_q <= tile_read;
       hold_q  <= rdata_o;
     end
 
