@@ -2,9 +2,10 @@
 // frames that fall in the record's range window, applies the blind-range gain
 // and aligns them to 32-bit I and Q with saturation, then queues them for the
 // output stream and the noise estimator. The gain read is issued with the take,
-// so its data arrives with the word in the input register. The pipeline behind
-// that register never stalls, so adv drops early enough that the FIFO can
-// absorb every word still in flight.
+// and its data arrives two cycles later, when the word has moved from the input
+// register to the gain wait register. The pipeline behind the input register
+// never stalls, so adv drops early enough that the FIFO can absorb every word
+// still in flight.
 module fbk_egress
   import fbk_pkg::*;
 (
@@ -42,10 +43,10 @@ module fbk_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BOUND_W = IDX_W + 1;
 
-  // Stages from the input register to the FIFO push: input, then three
-  // multiply and four alignment stages in the gain stage
+  // Stages from the input register to the FIFO push: input, gain wait, then
+  // three multiply and four alignment stages in the gain stage
   localparam int unsigned GAIN_STAGES = 7;
-  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 1;
+  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 2;
   // Words that can still be pushed after a cycle that sees the FIFO level: the
   // pipeline contents, the word taken in that cycle and the one taken while
   // the lowered adv is still on its way
@@ -99,6 +100,13 @@ module fbk_egress
   logic [BOUND_W-1:0] win_hi;
   logic [BOUND_W-1:0] gate_end;
   tag_t win_tag;
+
+  // Gain wait register
+  logic wait_valid_q;
+  tag_t wait_tag_q;
+  cpx_inv_t wait_data_q;
+  exp_t wait_exp_q;
+  logic wait_gain_q;
 
   // Gain and alignment
   logic scaled_valid;
@@ -171,6 +179,19 @@ module fbk_egress
           chan: in_chan_q
       };
 
+  // Gain wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wait_valid_q <= 1'b0;
+    else wait_valid_q <= in_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_tag_q  <= win_tag;
+    wait_data_q <= in_data_q;
+    wait_exp_q  <= in_exp_q;
+    wait_gain_q <= in_gain_q;
+  end
+
   // Gain and alignment
   fbk_egress_gain #(
       .TAG_W  ($bits(tag_t)),
@@ -178,11 +199,11 @@ module fbk_egress
   ) u_gain (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (in_valid_q),
-      .tag_i    (win_tag),
-      .data_i   (in_data_q),
-      .exp_i    (in_exp_q),
-      .gain_en_i(in_gain_q),
+      .valid_i  (wait_valid_q),
+      .tag_i    (wait_tag_q),
+      .data_i   (wait_data_q),
+      .exp_i    (wait_exp_q),
+      .gain_en_i(wait_gain_q),
       .gain_i   (gain_rd_data_i),
       .valid_o  (scaled_valid),
       .tag_o    (scaled_tag),

@@ -64,9 +64,9 @@ module fbk_specmul
   localparam int unsigned PROD_W = CP_W + GMOP_W;
 
   // Pipeline stages, counted in adv cycles after the read
-  localparam int unsigned ST_RAM = 1;
-  localparam int unsigned ST_A1 = 2;
-  localparam int unsigned ST_A2 = 3;
+  localparam int unsigned ST_RAM = 2;
+  localparam int unsigned ST_A1 = ST_RAM + 1;
+  localparam int unsigned ST_A2 = ST_A1 + 1;
   localparam int unsigned ST_CP = ST_A2 + CMUL_LAT;
   localparam int unsigned ST_GM = ST_CP + GM_STAGES;
   localparam int unsigned ST_P1 = ST_GM + 1;
@@ -380,6 +380,48 @@ module fbk_specmul
     end
   end
 
+  // Read wait. The replica read takes two cycles and adv may drop in
+  // between, so its data is caught in a two-word buffer and meets its word at
+  // ST_RAM. The spectrum word and the zero flag wait one stage beside it.
+  logic     [1:0] rep_wait_q;
+  cpx_inv_t       rep_buf_q   [2];
+  logic           rep_wr_q;
+  logic           rep_rd_q;
+  logic     [1:0] rep_count_q;
+  logic           rep_push;
+  logic           rep_pop;
+  cpx_inv_t       rep_head;
+  cpx_fwd_t       spec_wait_q;
+  logic           zero_wait_q;
+
+  assign rep_push = rep_wait_q[1];
+  assign rep_pop  = adv_i && vld_q[ST_RAM];
+  assign rep_head = (rep_count_q == '0) ? rep_rd_data_i : rep_buf_q[rep_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_wait_q  <= '0;
+      rep_wr_q    <= 1'b0;
+      rep_rd_q    <= 1'b0;
+      rep_count_q <= '0;
+      zero_wait_q <= 1'b0;
+    end else begin
+      rep_wait_q  <= {rep_wait_q[0], issue};
+      rep_count_q <= rep_count_q + 2'(rep_push) - 2'(rep_pop);
+      if (rep_push) rep_wr_q <= !rep_wr_q;
+      if (rep_pop) rep_rd_q <= !rep_rd_q;
+      if (adv_i) zero_wait_q <= zero_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rep_push) rep_buf_q[rep_wr_q] <= rep_rd_data_i;
+    if (adv_i) spec_wait_q <= spec_rd_data_i;
+  end
+
+  `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop))
+  `FBK_ASSERT(a_rep_buf_data, rep_pop |-> rep_count_q != '0 || rep_push)
+
   // Stage A1: stored spectrum shift, and the frame input Y
   logic                    a1_wave;
   logic                    a1_left;
@@ -394,19 +436,19 @@ module fbk_specmul
   assign a1_wave = prm_wave_q[tag_q[ST_RAM]];
   assign a1_left = prm_sa_left_q[tag_q[ST_RAM]];
   assign a1_amt  = prm_sa_amt_q[tag_q[ST_RAM]];
-  assign rep_re  = rep_rd_data_i.re;
-  assign rep_im  = rep_rd_data_i.im;
+  assign rep_re  = rep_head.re;
+  assign rep_im  = rep_head.im;
 
   always_ff @(posedge clk_i) begin
     if (adv_i) begin
       a1_re_q <= a1_left ? V_W'(rep_re <<< a1_amt) : V_W'(rep_re >>> a1_amt);
       a1_im_q <= a1_left ? V_W'(rep_im <<< a1_amt) : V_W'(rep_im >>> a1_amt);
       if (a1_wave) begin
-        y1_re_q <= zero_q ? '0 : WF_SCALE;
+        y1_re_q <= zero_wait_q ? '0 : WF_SCALE;
         y1_im_q <= '0;
       end else begin
-        y1_re_q <= spec_rd_data_i.re;
-        y1_im_q <= spec_rd_data_i.im;
+        y1_re_q <= spec_wait_q.re;
+        y1_im_q <= spec_wait_q.im;
       end
     end
   end

@@ -425,6 +425,10 @@ module fbk_wave
   logic rep_sel_q;
   logic fold_sel_q;
   logic gain_sel_q;
+  logic rep_rd_q;
+  logic rep_rd_slot_q;
+  logic gain_rd_q;
+  logic gain_rd_slot_q;
 
   always_comb begin
     pass_en = pre_ram_en || wb_we || post_ram_en;
@@ -467,16 +471,24 @@ module fbk_wave
     );
   end
 
-  // Read selects follow the enables
+  // Read selects follow the enables, a cycle later for the two-cycle RAMs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rep_sel_q  <= 1'b0;
+      rep_sel_q <= 1'b0;
       fold_sel_q <= 1'b0;
       gain_sel_q <= 1'b0;
+      rep_rd_q <= 1'b0;
+      rep_rd_slot_q <= 1'b0;
+      gain_rd_q <= 1'b0;
+      gain_rd_slot_q <= 1'b0;
     end else begin
-      if (rep_rd_en_i) rep_sel_q <= rep_rd_slot_i;
+      rep_rd_q <= rep_rd_en_i;
+      rep_rd_slot_q <= rep_rd_slot_i;
+      gain_rd_q <= gain_rd_en_i;
+      gain_rd_slot_q <= gain_rd_slot_i;
+      if (rep_rd_q) rep_sel_q <= rep_rd_slot_q;
       if (fold_rd_en_i) fold_sel_q <= fold_rd_slot_i;
-      if (gain_rd_en_i) gain_sel_q <= gain_rd_slot_i;
+      if (gain_rd_q) gain_sel_q <= gain_rd_slot_q;
     end
   end
 

@@ -27,7 +27,7 @@ module fbk_wave_postpass
   localparam int unsigned SUM_W = ABS_W + 3;
   localparam int unsigned BITS_W = $clog2(SUM_W + 1);
   localparam int unsigned WIDE_W = INV_W + 1;
-  localparam int unsigned DRAIN = 8;
+  localparam int unsigned DRAIN = 9;
   localparam logic signed [MANT_W-1:0] ROUND_MAX = MANT_W'(1) << MANT_PEAK_LOG2;
 
   // Short float, first half: exponent, truncated mantissa and sticky bit
@@ -152,7 +152,12 @@ module fbk_wave_postpass
     end
   end
 
-  // Pipeline tags: valid, first and last fold, bin
+  // Pipeline tags: valid, first and last fold, bin. The RAM answers two
+  // cycles after the read, so the tags wait a cycle in the read stage.
+  logic read_q;
+  logic read_first_q;
+  logic read_last_q;
+  logic [FWD_MAX_LOG2-1:0] read_k_q;
   logic [5:0] valid_q;
   logic [3:0] first_q;
   logic [4:0] last_q;
@@ -160,18 +165,24 @@ module fbk_wave_postpass
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_q  <= 1'b0;
       valid_q <= '0;
     end else if (abort_i) begin
+      read_q  <= 1'b0;
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[4:0], run_q};
+      read_q  <= run_q;
+      valid_q <= {valid_q[4:0], read_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    first_q <= {first_q[2:0], v_q == '0};
-    last_q <= {last_q[3:0], v_q == v_last};
-    k_tag_q[0] <= k_q;
+    read_first_q <= v_q == '0;
+    read_last_q <= v_q == v_last;
+    read_k_q <= k_q;
+    first_q <= {first_q[2:0], read_first_q};
+    last_q <= {last_q[3:0], read_last_q};
+    k_tag_q[0] <= read_k_q;
     for (int unsigned i = 1; i < 6; i++) k_tag_q[i] <= k_tag_q[i-1];
   end
 

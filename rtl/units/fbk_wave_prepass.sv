@@ -29,13 +29,14 @@ module fbk_wave_prepass
   localparam int unsigned SUM_W = ABS_W + INV_MAX_LOG2;
   localparam int unsigned LOW_W = 32;
   localparam int unsigned HIGH_W = ENERGY_W - LOW_W;
-  localparam int unsigned DRAIN = 6;
+  localparam int unsigned DRAIN = 7;
 
   logic run_q;
   logic [IDX_W-1:0] addr_q;
   logic [2:0] drain_q;
   logic draining_q;
   logic done_q;
+  logic read_q;
   logic [3:0] valid_q;
 
   logic signed [SAMPLE_W-1:0] re_q;
@@ -76,13 +77,16 @@ module fbk_wave_prepass
       drain_q <= '0;
       draining_q <= 1'b0;
       done_q <= 1'b0;
+      read_q <= 1'b0;
       valid_q <= '0;
     end else begin
       done_q  <= 1'b0;
-      valid_q <= {valid_q[2:0], issue_read};
+      read_q  <= issue_read;
+      valid_q <= {valid_q[2:0], read_q};
       if (abort_i) begin
         run_q <= 1'b0;
         draining_q <= 1'b0;
+        read_q <= 1'b0;
         valid_q <= '0;
       end else if (start_i) begin
         run_q  <= 1'b1;
@@ -104,7 +108,8 @@ module fbk_wave_prepass
     end
   end
 
-  // Squares and magnitudes
+  // Squares and magnitudes. The RAM answers two cycles after the read, which
+  // read_q accounts for ahead of the valid chain.
   always_ff @(posedge clk_i) begin
     re_q <= ram_rdata_i.re[SAMPLE_W-1:0];
     im_q <= ram_rdata_i.im[SAMPLE_W-1:0];

@@ -1,7 +1,9 @@
 // RAMs of one waveform slot: replica and spectrum, gain table and folded
 // table. Each RAM has one port, shared by the table port, the waveform passes
 // and the reads of the other units. The slot state keeps these apart, so the
-// port mux is a plain priority select that the assertions check.
+// port mux is a plain priority select that the assertions check. The replica
+// and gain RAMs register the request beside their macro groups, so their reads
+// return two cycles after the request.
 module fbk_wave_slot
   import fbk_pkg::*;
 (
@@ -35,6 +37,10 @@ module fbk_wave_slot
 
   `include "fbk_assert.svh"
 
+  // Macro rows behind one request register, eight macros in either RAM
+  localparam int unsigned REP_GROUP_ROWS = 8;
+  localparam int unsigned GAIN_GROUP_ROWS = 4;
+
   // Replica and spectrum
   logic tbl_rep;
   logic rep_en;
@@ -65,8 +71,9 @@ module fbk_wave_slot
   end
 
   fbk_ram_1p #(
-      .DEPTH(INV_MAX_N),
-      .WIDTH($bits(cpx_inv_t))
+      .DEPTH     (INV_MAX_N),
+      .WIDTH     ($bits(cpx_inv_t)),
+      .GROUP_ROWS(REP_GROUP_ROWS)
   ) u_rep_ram (
       .clk_i  (clk_i),
       .en_i   (rep_en),
@@ -82,8 +89,9 @@ module fbk_wave_slot
   assign tbl_gain = tbl_en_i && tbl_gain_i;
 
   fbk_ram_1p #(
-      .DEPTH(GAIN_MAX_N),
-      .WIDTH(GAIN_W)
+      .DEPTH     (GAIN_MAX_N),
+      .WIDTH     (GAIN_W),
+      .GROUP_ROWS(GAIN_GROUP_ROWS)
   ) u_gain_ram (
       .clk_i  (clk_i),
       .en_i   (tbl_gain || gain_rd_en_i),
