@@ -1,9 +1,12 @@
 // Twiddle ROM: W16(idx_i) from the quarter-wave cosine table, two enabled
 // cycles after the index. The first stage looks up C[r] and C[Q - r], the
-// second places them and sets their signs by quadrant.
+// second places them and sets their signs by quadrant. IDX_REG adds a stage
+// ahead of these that registers r and Q - r, one copy for each table.
 module fbk_twiddle_rom
   import fbk_pkg::*;
-(
+#(
+    parameter bit IDX_REG = 1'b0
+) (
     input  logic                       clk_i,
     input  logic                       en_i,
     input  logic    [INV_MAX_LOG2-1:0] idx_i,
@@ -15,8 +18,11 @@ module fbk_twiddle_rom
   localparam int unsigned TABLE_IDX_W = $clog2(TW_QUARTER + 1);
   localparam int unsigned COS_W = TW_FRAC + 1;
 
+  logic [TABLE_IDX_W-1:0] offset_d;
+  logic [TABLE_IDX_W-1:0] mirror_d;
   logic [TABLE_IDX_W-1:0] offset;
   logic [TABLE_IDX_W-1:0] mirror;
+  logic [1:0] quadrant;
   logic [COS_W-1:0] cos_near;
   logic [COS_W-1:0] cos_far;
   logic [COS_W-1:0] cos_near_q;
@@ -26,8 +32,31 @@ module fbk_twiddle_rom
   tw_word_t far;
   cpx_tw_t tw_q;
 
-  assign offset = TABLE_IDX_W'(idx_i[INV_MAX_LOG2-3:0]);
-  assign mirror = TABLE_IDX_W'(TW_QUARTER) - offset;
+  assign offset_d = TABLE_IDX_W'(idx_i[INV_MAX_LOG2-3:0]);
+  assign mirror_d = TABLE_IDX_W'(TW_QUARTER) - offset_d;
+
+  // Table indexes
+  if (IDX_REG) begin : g_idx_reg
+    logic [TABLE_IDX_W-1:0] offset_q;
+    logic [TABLE_IDX_W-1:0] mirror_q;
+    logic [1:0] idx_quadrant_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        offset_q       <= offset_d;
+        mirror_q       <= mirror_d;
+        idx_quadrant_q <= idx_i[INV_MAX_LOG2-1-:2];
+      end
+    end
+
+    assign offset   = offset_q;
+    assign mirror   = mirror_q;
+    assign quadrant = idx_quadrant_q;
+  end else begin : g_idx_wire
+    assign offset   = offset_d;
+    assign mirror   = mirror_d;
+    assign quadrant = idx_i[INV_MAX_LOG2-1-:2];
+  end
 
   // Table lookup
   fbk_twiddle_table u_near_table (
@@ -44,7 +73,7 @@ module fbk_twiddle_rom
     if (en_i) begin
       cos_near_q <= cos_near;
       cos_far_q  <= cos_far;
-      quadrant_q <= idx_i[INV_MAX_LOG2-1-:2];
+      quadrant_q <= quadrant;
     end
   end
 

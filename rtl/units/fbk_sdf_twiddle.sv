@@ -29,9 +29,9 @@ module fbk_sdf_twiddle
 
   `include "fbk_assert.svh"
 
-  localparam int unsigned ROM_LATENCY = 2;
-  // Index register and ROM ahead of the multipliers
-  localparam int unsigned LEAD = 1 + ROM_LATENCY;
+  // ROM with its index register ahead of the multipliers
+  localparam int unsigned ROM_LATENCY = 3;
+  localparam int unsigned LEAD = ROM_LATENCY;
   localparam int unsigned LATENCY = LEAD + MUL_STAGES + 1;
   localparam int unsigned POS_W = STAGE + 1;
   localparam int unsigned PROD_W = WIDTH + TW_W;
@@ -46,7 +46,6 @@ module fbk_sdf_twiddle
   logic [POS_W-1:0] count_q;
   logic [POS_W-1:0] pos;
   logic [INV_MAX_LOG2-1:0] idx_d;
-  logic [INV_MAX_LOG2-1:0] idx_q;
   cpx_tw_t tw;
   logic [2*WIDTH-1:0] lead_q[LEAD];
   logic [TAG_W-1:0] tag_q[LATENCY];
@@ -94,19 +93,13 @@ module fbk_sdf_twiddle
     end
   end
 
-  // Reset because the ROM checks its index even during reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idx_q <= '0;
-    end else if (en_i) begin
-      idx_q <= idx_d;
-    end
-  end
-
-  fbk_twiddle_rom u_rom (
+  // The ROM registers the index, so both table lookups start from a register
+  fbk_twiddle_rom #(
+      .IDX_REG(1'b1)
+  ) u_rom (
       .clk_i(clk_i),
       .en_i (en_i),
-      .idx_i(idx_q),
+      .idx_i(idx_d),
       .tw_o (tw)
   );
 
