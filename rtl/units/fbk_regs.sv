@@ -1,8 +1,9 @@
 // APB4 slave with the shadow registers, interrupt registers, event counters and
-// noise estimates. An access is decoded in its setup phase, so PREADY, PRDATA
-// and PSLVERR come from flops and a normal access completes in its first access
-// cycle with no wait state. A CMD write is passed to the scheduler and holds
-// PREADY low until the scheduler reports it done.
+// noise estimates. PADDR is registered in the setup phase and decoded in the
+// first access cycle, so PREADY, PRDATA and PSLVERR come from flops and a
+// normal access completes in its second access cycle, with one wait state. A
+// CMD write is passed to the scheduler and holds PREADY low until the
+// scheduler reports it done.
 `include "fbk_assert.svh"
 
 module fbk_regs
@@ -100,11 +101,13 @@ module fbk_regs
   typedef enum logic [1:0] {
     APB_IDLE   = 2'd0,
     APB_ACCESS = 2'd1,
-    APB_CMD    = 2'd2
+    APB_CMD    = 2'd2,
+    APB_DECODE = 2'd3
   } apb_state_e;
 
   apb_state_e              state_q;
   apb_state_e              state_d;
+  logic       [      11:0] addr_q;
   logic                    pready_q;
   logic                    pready_d;
   logic                    pslverr_q;
@@ -130,8 +133,9 @@ module fbk_regs
   logic       [ CNT_W-1:0] cnt_q        [NUM_CNT];
   logic       [ SEQ_W-1:0] pri_seq_q;
 
-  // Setup-phase decode
+  // Decode of the registered address
   logic                    setup;
+  logic                    decode;
   logic                    mapped;
   logic                    writable;
   logic                    slot_field;
@@ -144,9 +148,9 @@ module fbk_regs
   logic       [       1:0] noise_word;
 
   // Noise window at 0x100 + 16c + 4w, all of it mapped
-  assign noise_hit  = (paddr_i[11:7] == REG_NOISE_BASE[11:7]) && (paddr_i[1:0] == 2'b00);
-  assign noise_chan = paddr_i[6:4];
-  assign noise_word = paddr_i[3:2];
+  assign noise_hit  = (addr_q[11:7] == REG_NOISE_BASE[11:7]) && (addr_q[1:0] == 2'b00);
+  assign noise_chan = addr_q[6:4];
+  assign noise_word = addr_q[3:2];
 
   // Latest estimate and the words captured by the last NOISE_LO read
   logic [NOISE_W-1:0] noise_sum_q[NUM_CH];
@@ -157,6 +161,7 @@ module fbk_regs
   // PENABLE is not looked at, so that an access cut by our own reset is still
   // answered and the master does not hang.
   assign setup = (state_q == APB_IDLE) && psel_i;
+  assign decode = state_q == APB_DECODE;
   assign cmd_one_hot = (pwdata_i == 32'd1) || (pwdata_i == 32'd2) || (pwdata_i == 32'd4);
 
   always_comb begin
@@ -166,7 +171,7 @@ module fbk_regs
     is_cmd = 1'b0;
     rd_data = '0;
 
-    unique case (paddr_i)
+    unique case (addr_q)
       REG_ID: rd_data = ID_VALUE;
       REG_CMD: begin
         writable = 1'b1;
@@ -295,21 +300,24 @@ module fbk_regs
     unique case (state_q)
       APB_IDLE: begin
         if (setup) begin
-          if (!mapped || (pwrite_i && write_bad)) begin
-            state_d   = APB_ACCESS;
-            pready_d  = 1'b1;
-            pslverr_d = 1'b1;
-            refused_d = 1'b1;
-          end else if (pwrite_i && is_cmd) begin
-            state_d = APB_CMD;
-            cmd_valid_d = 1'b1;
-            cmd_d = pwdata_i[CMD_W-1:0];
-          end else begin
-            state_d = APB_ACCESS;
-            pready_d = 1'b1;
-            write_ok_d = pwrite_i;
-            prdata_d = pwrite_i ? '0 : rd_data;
-          end
+          state_d = APB_DECODE;
+        end
+      end
+      APB_DECODE: begin
+        if (!mapped || (pwrite_i && write_bad)) begin
+          state_d   = APB_ACCESS;
+          pready_d  = 1'b1;
+          pslverr_d = 1'b1;
+          refused_d = 1'b1;
+        end else if (pwrite_i && is_cmd) begin
+          state_d = APB_CMD;
+          cmd_valid_d = 1'b1;
+          cmd_d = pwdata_i[CMD_W-1:0];
+        end else begin
+          state_d = APB_ACCESS;
+          pready_d = 1'b1;
+          write_ok_d = pwrite_i;
+          prdata_d = pwrite_i ? '0 : rd_data;
         end
       end
       APB_ACCESS: begin
@@ -323,15 +331,13 @@ module fbk_regs
           cmd_valid_d = 1'b0;
         end
       end
-      default: begin
-        state_d = APB_IDLE;
-      end
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= APB_IDLE;
+      addr_q <= '0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
       write_ok_q <= 1'b0;
@@ -341,6 +347,7 @@ module fbk_regs
       prdata_q <= '0;
     end else begin
       state_q <= state_d;
+      if (setup) addr_q <= paddr_i;
       pready_q <= pready_d;
       pslverr_q <= pslverr_d;
       write_ok_q <= write_ok_d;
@@ -351,7 +358,7 @@ module fbk_regs
     end
   end
 
-  // Writes land in the access cycle, with PADDR and PWDATA still held
+  // Writes land in the last access cycle, with PWDATA still held
   logic write_fire;
   logic apb_refused;
 
@@ -363,7 +370,7 @@ module fbk_regs
       sh_rs_q <= '0;
       sh_wc_q <= '0;
     end else if (write_fire) begin
-      unique case (paddr_i)
+      unique case (addr_q)
         REG_SH_M: sh_rs_q.m <= pwdata_i[REC_W-2:0];
         REG_SH_NREC: sh_rs_q.n_rec <= pwdata_i[REC_W-1:0];
         REG_SH_MODE: begin
@@ -401,12 +408,12 @@ module fbk_regs
     irq_set[IRQ_NOISE_READY] = noise_pub_i;
 
     irq_clear = '0;
-    if (write_fire && (paddr_i == REG_IRQ_STATUS)) begin
+    if (write_fire && (addr_q == REG_IRQ_STATUS)) begin
       irq_clear = pwdata_i[IRQ_W-1:0];
     end
 
     irq_enable_d = irq_enable_q;
-    if (write_fire && (paddr_i == REG_IRQ_ENABLE)) begin
+    if (write_fire && (addr_q == REG_IRQ_ENABLE)) begin
       irq_enable_d = pwdata_i[IRQ_W-1:0];
     end
 
@@ -469,7 +476,7 @@ module fbk_regs
   // estimate, even when a new one lands in that cycle.
   logic noise_capture;
 
-  assign noise_capture = setup && !pwrite_i && noise_hit && (noise_word == 2'(NOISE_WORD_LO));
+  assign noise_capture = decode && !pwrite_i && noise_hit && (noise_word == 2'(NOISE_WORD_LO));
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_noise
     always_ff @(posedge clk_i or negedge rst_ni) begin
