@@ -144,14 +144,15 @@ module fbk_ingress
   end
 
   // The magnitudes are taken at the input and not from beat_data_q, whose
-  // bits also drive the write data of every bank macro.
+  // bits also drive the write data of every bank macro. They load on every
+  // cycle, because with the beat's enable the lowest magnitude bit is the same
+  // flop as a data bit and synthesis merges the two, which puts the bank load
+  // back on the compare. Only the magnitudes of valid beats are used.
   always_ff @(posedge clk_i) begin
-    if (s_axis_tvalid_i) begin
-      beat_data_q <= s_axis_tdata_i;
-      for (int c = 0; c < NUM_CH; c++) begin
-        beat_re_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+:16]);
-        beat_im_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+16+:16]);
-      end
+    if (s_axis_tvalid_i) beat_data_q <= s_axis_tdata_i;
+    for (int c = 0; c < NUM_CH; c++) begin
+      beat_re_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+:16]);
+      beat_im_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+16+:16]);
     end
   end
 
