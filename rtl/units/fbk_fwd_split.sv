@@ -184,21 +184,21 @@ module fbk_fwd_split
   end
 
   // Twiddle W(k, 2N), and W(N/2, 2N) for the pair of bins 0 and N/2
-  logic    [INV_MAX_LOG2-1:0] tw_idx_q;
+  logic    [INV_MAX_LOG2-1:0] tw_idx;
   cpx_tw_t                    tw;
 
-  always_ff @(posedge clk_i) begin
-    if (read) begin
-      if (pair_q == '0) tw_idx_q <= TW_HALF_BIN;
-      else tw_idx_q <= INV_MAX_LOG2'(pair_q) << (LOG2_W'(INV_MAX_LOG2 - 1) - run_n_log2_q);
-    end
-  end
+  assign tw_idx = (pair_q == '0) ? TW_HALF_BIN
+                                 : INV_MAX_LOG2'(pair_q) << (LOG2_W'(INV_MAX_LOG2 - 1) - run_n_log2_q);
 
-  // Table enabled in the two steps after a read only
-  fbk_twiddle_rom u_twiddle (
+  // The ROM registers the index itself. It is enabled in the read and the two
+  // steps after it only, and its output is taken at STEP_MUL, before the
+  // lookups of the cycles between reads reach it.
+  fbk_twiddle_rom #(
+      .IDX_REG(1'b1)
+  ) u_twiddle (
       .clk_i(clk_i),
-      .en_i (ctrl_q[STEP_DATA].valid || ctrl_q[STEP_SUMS].valid),
-      .idx_i(tw_idx_q),
+      .en_i (read || ctrl_q[STEP_DATA].valid || ctrl_q[STEP_SUMS].valid),
+      .idx_i(tw_idx),
       .tw_o (tw)
   );
 
