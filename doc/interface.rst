@@ -89,8 +89,9 @@ value other than 1, 2 or 4, and a slot field write while the shadow slot is
 not FREE all complete with PSLVERR, change nothing, count in CNT_REFUSED and
 raise REFUSED_WRITE. A refused commit also completes with PSLVERR but is
 reported through CAUSE and COMMIT_REFUSED only. Counters are 16 bits and stop
-at 65,535. Reads have no side effects except the capture of NOISE_LO. A normal access completes without wait
-states, and a write takes effect at the end of its access cycle.
+at 65,535. Reads have no side effects except the capture of NOISE_LO. A normal
+access has exactly one wait state: PREADY is low in the first access cycle and
+high in the second, and a write takes effect at the end of that second cycle.
 
 ======  ===========  ====  =====================================================
 Offset  Name         Acc.  Fields

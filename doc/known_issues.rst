@@ -15,6 +15,14 @@ Failing tests
 
    * - Item
      - Reason
+   * - irq_causes
+     - Its last step drives an IRQ_STATUS clear by hand and checks PREADY in
+       the first access cycle, as for an access without wait states. Every
+       normal access now has one wait state (*Flameback-DPC interface*,
+       section Registers), so the check fails and the register block's own
+       assertions fire when the test ends the access before PREADY. The
+       test's hand-driven access has to wait for PREADY and put the stray
+       beat in the cycle of the clear. The earlier steps pass.
 
 Targets and limits
 ------------------
@@ -31,17 +39,35 @@ Targets and limits
        accuracy target cannot be met for such records and is not scored for
        them (file_case noise_mf_u1). Every other accuracy case meets it.
    * - Synthesis timing
-     - ``make synth`` gives a worst setup slack of +13.9 ps by the synthesis
-       tool's estimate of the layout, after one round of fixes (the first run
-       gave −14.5 ps). Before buffering, wide nets still miss by up to
-       2,099.8 ps: the table port's write data and the waveform unit's
-       address into 64 replica RAM macros, the twiddle ROM index, the APB
-       read mux and the input magnitude compare. They need a register stage
-       per RAM row group and a registered ROM index. Place and route has not
-       been run, so no figure is sign-off.
+     - ``make synth`` gives a worst setup slack of +27.8 ps by the synthesis
+       tool's estimate of the layout, after two rounds of fixes, with 1,268
+       endpoints and −587.1 ps before buffering. The wide nets into the
+       replica and gain RAM macros, the twiddle ROM index, the APB read mux
+       and the input magnitude compare no longer miss. What misses before
+       buffering is logic with a high fan-out inside a unit: the table
+       lookup of the twiddle ROM in the inverse's stage 13 (−587.1 ps, and
+       −223.3 ps in the first round's run, as synthesis maps the table
+       differently from run to run), the real-mode split's ROM (−175.8 ps,
+       which registering its index did not improve) and the odd-row flag of
+       the inverse delay lines (−170.8 ps). Place and route has not been run,
+       so no figure is sign-off.
+   * - Stall fan-out
+     - ``adv`` leaves egress from one register, and synthesis buffers its
+       fan-out. A timing report from that register on the netlist of
+       ``make synth``, run by hand because the target does not report it,
+       found every path met before buffering in the first round's run
+       (+274.8 ps) and a miss of 147.0 ps in the final run, through the
+       write enables of the inverse's flop delay lines. The layout estimate
+       meets. If layout confirms the miss, ``adv`` needs a registered
+       distribution tree, with the egress headroom raised by its depth.
+   * - Ingress bank writes
+     - The ingress writes each record bank (16 macros) straight from its
+       beat and count registers, without a register per macro group. It
+       misses by 28.2 ps before buffering in the final run, and the record
+       reader would need a two-cycle read to take such a register.
    * - Latency margin
      - At the mission's point the latency from TLAST to the last output beat
-       is 155,452 cycles in real mode against 159,900 (mission_latency), a
+       is 155,454 cycles in real mode against 159,900 (mission_latency), a
        margin of 2.8%.
    * - Waveform frame in the gap
      - The latency side of the budget does not cover a waveform frame whose

@@ -16,6 +16,14 @@ read data. A word at the inverse output is transferred in a cycle where both
 its valid and ``adv`` are high. The egress FIFO keeps enough headroom for
 ``adv``'s own latency and the egress pipeline.
 
+One register set in the domain does not follow ``adv``. The replica read
+returns two cycles after its enable, whatever ``adv`` does in between, so the
+multiplier catches the word in a two-word buffer and takes it out at the
+second ``adv`` cycle after the read.
+
+``adv`` is a single register in egress, and synthesis builds its buffer tree.
+Its timing before buffering is listed in *Flameback-DPC known issues*.
+
 The ingress framer, the record reader and the forward transform never stall.
 
 RAM read ports between units
@@ -25,10 +33,19 @@ The spectrum buffer (forward transform), the replica RAM, the folded tables
 and the gain tables (waveform unit) are read by other units through ports
 with an enable, an address and, where needed, a slot or buffer select. Egress
 issues its gain read together with taking a word from the inverse, so only on
-``adv`` cycles. Read data appears exactly
-one cycle after the enable and holds until the next enable. The provider
-registers its select with the enable, so the path from RAM output to the
-reader's register is one mux level.
+``adv`` cycles. Read data of the spectrum buffer and the folded tables appears
+exactly one cycle after the enable, and that of the replica RAM and the gain
+tables exactly two cycles after it. Either holds until the next read has
+returned. The replica and gain RAMs register every request, reads and writes
+alike, next to each group of eight macros (``GROUP_ROWS`` of the RAM wrapper),
+which keeps the wide address and data nets off the macro pins. The provider
+registers its select with the enable, a cycle later for the two-cycle RAMs,
+so the path from RAM output to the reader's register is one mux level.
+
+Egress takes the gain two cycles after its read, when the word has moved from
+the input register to a gain wait register, so the pipeline from the input
+register to the FIFO is nine stages. The waveform unit's pre-pass and
+post-pass hold their pipeline tags one cycle longer for the same reason.
 
 Record stream, ingress to forward
 ---------------------------------
@@ -51,6 +68,10 @@ read of a buffer has been issued. Buffers are taken and released in order, so
 no buffer index crosses the interface, and the read port selects the oldest
 taken buffer that is not done. ``idle_o`` of the forward transform is high
 when its pipeline is empty and no buffer is full or taken.
+
+The twiddle ROM of every SDF twiddle stage and of the split pass registers
+its two table indexes itself, so the index logic in front of it is not
+registered. The latencies below are the same as before that change.
 
 The forward transform has a fixed latency: bin k of a record is written
 4,144 + k cycles after ``rd_sof``, and ``spec_valid`` rises N_fft + 4,153
@@ -89,7 +110,7 @@ The waveform unit publishes the slot's sizes in ``slot_info`` the cycle after
 once its pre-pass is done (it also clears the replica words from L_u up to
 U·N_fft, so the frame reads zeros there). The multiplier starts the frame
 under the rule of the specification, reads the time samples through the
-replica port and pulses ``wf_start`` when it commits to the frame, about 14
+replica port and pulses ``wf_start`` when it commits to the frame, about 15
 ``adv`` cycles before the first word enters the inverse. The waveform unit
 drops ``wf_req`` on ``wf_start``. ABORT before ``wf_start`` drops ``wf_req``
 at once, and after it the frame runs with its write-back suppressed. The
@@ -109,3 +130,12 @@ frame has left, and the count falls by one.
 A waveform commit is passed as ``wc_start`` with the slot sizes. The waveform
 unit answers ``wc_done`` with CAUSE_NONE (READY), CAUSE_ZERO_ENERGY or
 CAUSE_ABORTED, the last only after an aborted frame has left the inverse.
+
+Register interface
+------------------
+
+The register block takes PADDR into a register in the APB setup phase and
+decodes it in the first access cycle. PREADY, PRDATA and PSLVERR are set from
+that decode and are high in the second access cycle, so every access but a
+CMD write has one wait state. A NOISE_LO read captures the channel's other
+words in the decode cycle, together with its own read data.

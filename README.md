@@ -85,10 +85,10 @@ place and route has been run.
 | Noise at 4 LSB rms kept within 0.05 dB | MF −0.003 dB, ZMF central bins +0.000 dB, UMF (U = 8) +0.006 dB | `make test`, file_case noise cases |
 | Tutorial's N = 500, M = 80 example: peak sidelobe within 0.1 dB of the float model | 15.243 dB at U = 1, 15.139 dB at U = 8, equal to the float model | `make test`, file_case tutorial cases |
 | Gain and resolution within 1% | 17.404 dB and 2.682 bins (201 m), within 6.1e-6 of equation 26 per bin | `make test`, file_case tutorial cases |
-| Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,452 cycles (real), 153,393 (complex), of 159,900 | `make test`, mission_latency |
+| Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,454 cycles (real), 153,395 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
-| 533 MHz in ASAP7 | worst setup slack +13.9 ps by the synthesis estimate, −2,099.8 ps before buffering | `make synth` |
-| Area and macros | 320,808 um², 288,937 cells, 332 RAM macros | `make synth` |
+| 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
+| Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
 
 The RTL is about 9,100 lines (the generated twiddle table aside), the
 testbench, class model and unit testbenches about 6,800 lines.
