@@ -40,17 +40,18 @@ Targets and limits
        them (file_case noise_mf_u1). Every other accuracy case meets it.
    * - Synthesis timing
      - ``make synth`` gives a worst setup slack of +27.8 ps by the synthesis
-       tool's estimate of the layout, after two rounds of fixes, with 1,268
-       endpoints and −587.1 ps before buffering. The wide nets into the
-       replica and gain RAM macros, the twiddle ROM index, the APB read mux
-       and the input magnitude compare no longer miss. What misses before
-       buffering is logic with a high fan-out inside a unit: the table
-       lookup of the twiddle ROM in the inverse's stage 13 (−587.1 ps, and
-       −223.3 ps in the first round's run, as synthesis maps the table
-       differently from run to run), the real-mode split's ROM (−175.8 ps,
-       which registering its index did not improve) and the odd-row flag of
-       the inverse delay lines (−170.8 ps). Place and route has not been run,
-       so no figure is sign-off.
+       tool's estimate of the layout, after two rounds of fixes. Before
+       buffering 1,268 endpoints fail, the worst by 587.1 ps. The wide nets
+       into the replica and gain RAM macros, the APB read mux and the input
+       magnitude compare no longer fail, and the twiddle ROM index is
+       registered beside each table. What still fails before buffering is
+       logic with a high fan-out inside a unit: the table lookup of the
+       twiddle ROM in the inverse's stage 13 (−587.1 ps, and −223.3 ps in
+       the first round's run, as synthesis maps the table differently from
+       run to run), the real-mode split's ROM (−175.8 ps, which registering
+       its index did not improve) and the even and odd cycle flag of the
+       inverse's RAM delay lines (−170.8 ps). Place and route has not been
+       run, so no figure is sign-off.
    * - Stall fan-out
      - ``adv`` leaves egress from one register, and synthesis buffers its
        fan-out. A timing report from that register on the netlist of

@@ -16,10 +16,10 @@ read data. A word at the inverse output is transferred in a cycle where both
 its valid and ``adv`` are high. The egress FIFO keeps enough headroom for
 ``adv``'s own latency and the egress pipeline.
 
-One register set in the domain does not follow ``adv``. The replica read
-returns two cycles after its enable, whatever ``adv`` does in between, so the
-multiplier catches the word in a two-word buffer and takes it out at the
-second ``adv`` cycle after the read.
+The multiplier's replica buffer is the one part of the domain that does not
+follow ``adv``. The replica read returns two cycles after its enable, whatever
+``adv`` does in between, so the multiplier catches the word in a two-word
+buffer and takes it out at the second ``adv`` cycle after the read.
 
 ``adv`` is a single register in egress, and synthesis builds its buffer tree.
 Its timing before buffering is listed in *Flameback-DPC known issues*.
@@ -71,7 +71,7 @@ when its pipeline is empty and no buffer is full or taken.
 
 The twiddle ROM of every SDF twiddle stage and of the split pass registers
 its two table indexes itself, so the index logic in front of it is not
-registered. The latencies below are the same as before that change.
+registered. This adds no cycle to the latencies below.
 
 The forward transform has a fixed latency: bin k of a record is written
 4,144 + k cycles after ``rd_sof``, and ``spec_valid`` rises N_fft + 4,153
