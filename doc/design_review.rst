@@ -140,9 +140,11 @@ Findings
      - A waveform frame started late in the idle gap delayed the next PRI's
        first channel frame past the latency target.
      - Major
-     - The waveform frame starts only when nothing is upstream or directly
-       after the last channel frame of a PRI, or after waiting 2·PRI_CYCLES.
-     - overload_wave, mission_latency
+     - The waveform frame starts only directly after the last channel frame
+       of a PRI, or after waiting 2·PRI_CYCLES. An earlier fix also let it
+       start whenever nothing was upstream, which still allowed a start late
+       in the gap (R8).
+     - overload_wave, mission_latency, wave_gap_latency
    * - R6
      - After a reset of the block alone, a table master that was not reset
        kept sending the cut burst's W beats, which were written at the next
@@ -151,3 +153,40 @@ Findings
      - The recovery claim was dropped. The table master must be reset with
        the block or drained first, as the interface document states.
      - reset_ports
+
+Later findings
+--------------
+
+Two faults were found after the design had been built, one by reading the
+budget check against the requirements and one by a probe run of the
+mission's point. Both changed the design, so they are kept in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R7
+     - The compute budget counted throughput only. A configuration accepted
+       at PRI_CYCLES 34,493 (overload_wave) showed a latency of 47,477 cycles
+       from TLAST to the last output beat.
+     - Major
+     - COMMIT also checks a latency side, an upper bound on that time built
+       from the forward, inverse and egress latencies, the record pairing of
+       the two spectrum buffers, one mode switch and a waveform frame placed
+       by the start rule.
+     - budget, budget_latency (sweep over N_fft, U, channels and mode, with
+       latency measured for every accepted configuration), mission_latency
+   * - R8
+     - A waveform commit issued 151,100 cycles after a PRI's TLAST at the
+       mission's point started its frame late in the idle gap, because
+       nothing was upstream. The next PRI's latency was 171,247 cycles
+       against 159,900.
+     - Major
+     - The frame starts only back to back with a PRI's last channel frame,
+       or after waiting 2·PRI_CYCLES.
+     - wave_gap_latency, mission_latency, overload_wave

@@ -70,20 +70,13 @@ Targets and limits
      - At the mission's point the latency from TLAST to the last output beat
        is 155,454 cycles in real mode against 159,900 (mission_latency), a
        margin of 2.8%.
-   * - Waveform frame in the gap
-     - The latency side of the budget does not cover a waveform frame whose
-       request arrives after a PRI's last channel frame has started. The
-       start rule then lets the frame begin at any time in the idle gap,
-       also just before the next PRI's first channel frame, which waits for
-       the whole frame. In a probe run of the mission's point (real mode,
-       PRI_CYCLES 159,900) with a waveform commit of the same sizes issued
-       151,100 cycles after a PRI's TLAST, the next PRI's latency was 171,247
-       cycles, against 155,451 for the PRIs around it. The same probe with
-       the overload_wave configuration at its new budget (PRI_CYCLES 48,736)
-       gave 63,791 cycles against 47,479. A frame that starts only at the
-       boundary directly after a PRI's last channel frame, or after waiting
-       2·PRI_CYCLES, would fall inside the latency side. That rule lives in
-       the spectral multiplier and has not been changed.
+   * - Waveform frame after a long wait
+     - The waveform frame now starts only back to back with a PRI's last
+       channel frame, which the latency side of the budget covers. A frame
+       that has waited 2·PRI_CYCLES still starts at the next frame boundary
+       and can delay the next PRI by up to U·N_fft cycles of its slot. This
+       happens only when PRIs come faster than PRI_CYCLES or when the stream
+       resumes just as such a frame starts after a pause in the PRIs.
    * - Mode switch in the budget
      - The latency side adds N_fft once for a switch from real to complex
        mode, the wait of the split pass of a real record until the complex
