@@ -484,24 +484,27 @@ package fbk_tb_feature_pkg;
       drain();
       wait_state(1, SLOT_FREE, seen);
 
-      // C is committed after the first of two close PRIs, so its frame goes in between. The swap comes
-      // at the second PRI when C is READY by then, and at the third otherwise. Either way the records
-      // of the PRI before the swap are still in flight.
+      // C is committed during a small-window PRI, so its 512-word frame follows that PRI's last channel
+      // frame, at most 41,104 cycles after its TLAST. The next PRI ends about 45,000 cycles after that
+      // TLAST. None of its spectra is ready at that boundary, and it starts well before READY, which
+      // comes about 18,000 cycles after the waveform frame starts. Its frames follow the waveform frame
+      // and leave egress long after READY, so the PRI sent just after READY swaps with them in flight.
       seq_s = env.in_mon.next_seq;
       send_pris(cfg_s, 1, cfg_s.pri_cycles);
-      send_pris(cfg_s, 1, 25000);
+      send_pris(cfg_s, 1, 45000);
       while (!env.in_mon.tlast_cycle.exists(seq_s)) wait_cycles(16);
       clear_ready();
       commit_at = cycle;
       commit_wave(cfg_c, rep_c, err);
-      check(!err, "waveform commit of C between two small-window PRIs accepted");
-      send_pris(cfg_c, 1, 30000);
+      check(!err, "waveform commit of C during a small-window PRI accepted");
       wait_ready(commit_at, ready_at);
-      wait_input_done();
-      if (first_pri_from(ready_at) < 0) send_pris(cfg_c, 1, 30000);
+      check(first_pri_from(ready_at) < 0 && env.in_mon.tuser_cycle.exists(seq_s + 1),
+            $sformatf("C READY at cycle %0d, after PRI %0d started", ready_at, seq_s + 1));
+      wait_cycles($urandom_range(200, 20));
+      send_pris(cfg_c, 1, 1);
       wait_swap(ready_at, swap_sc, status);
-      check(swap_sc == seq_s + 1 || swap_sc == seq_s + 2, $sformatf("swap to C at PRI %0d, one of the two after %0d",
-                                                                    swap_sc, seq_s));
+      check(swap_sc == seq_s + 2, $sformatf("swap to C at PRI %0d, the first after READY, expected %0d", swap_sc,
+                                            seq_s + 2));
       check(status[0] && status[2] == 1 && slot_state(status, 0) == SLOT_RETIRED,
             $sformatf("small-window slot RETIRED with records in flight, STATUS %08h", status));
       wait_input_done();
@@ -544,7 +547,9 @@ package fbk_tb_feature_pkg;
       longint unsigned start;
       longint unsigned seen;
       longint unsigned compute_time;
-      real         fraction[5] = '{0.2, 0.4, 0.6, 0.8, 0.95};
+      longint unsigned frame_due;
+      longint unsigned offset[4];
+      int unsigned seq;
       int unsigned held;
 
       cfg = new();
@@ -567,21 +572,30 @@ package fbk_tb_feature_pkg;
       send_pris(cfg, 1, cfg.pri_cycles);
       drain();
 
+      // A later waveform frame follows a PRI's last channel frame. With one channel that frame starts at
+      // most F = N_fft + 4,240 cycles after TLAST and takes U·N_fft cycles at the inverse input, and the
+      // waveform frame then stays in the inverse for more than 2·U·N_fft cycles. The first ABORT comes
+      // before the PRI's channel frame, the others while the waveform frame is in the inverse.
+      frame_due = cfg.nfft() + 4240 + cfg.upsample() * cfg.nfft();
+      offset = '{1000, frame_due + 1000, frame_due + 8000, frame_due + 20000};
       held = 0;
-      foreach (fraction[i]) begin
+      foreach (offset[i]) begin
         rep_old = random_replica(cfg.l_u);
         rep_new = random_replica(cfg.l_u);
         load_replica(rep_old);
         command(CMD_WAVE_COMMIT, err);
         check(!err, "waveform commit to be aborted accepted");
-        start = cycle;
-        wait_cycles(int'(fraction[i] * compute_time));
+        seq = env.in_mon.next_seq;
+        send_pris(cfg, 1, cfg.pri_cycles);
+        while (!env.in_mon.tlast_cycle.exists(seq)) wait_cycles(1);
+        start = env.in_mon.tlast_cycle[seq];
+        while (cycle < start + offset[i]) wait_cycles(1);
         command(CMD_ABORT, err);
         check(!err, "ABORT accepted");
         read_status(status);
-        info($sformatf("abort_frame: ABORT at %0.1f of the computation, slot 1 state %0d", fraction[i],
+        info($sformatf("abort_frame: ABORT %0d cycles after TLAST, slot 1 state %0d", cycle - start,
                        slot_state(status, 1)));
-        if (slot_state(status, 1) == SLOT_COMPUTING) begin
+        if (i > 0 && slot_state(status, 1) == SLOT_COMPUTING) begin
           held++;
           if (held == 1) begin
             command(CMD_WAVE_COMMIT, err);
@@ -592,6 +606,7 @@ package fbk_tb_feature_pkg;
 
         // Reload and commit as soon as the slot is FREE
         wait_state(1, SLOT_FREE, seen);
+        drain();
         read(REG_CAUSE, data);
         info($sformatf("abort_frame: CAUSE %0d once the aborted slot is FREE", data));
         load_replica(rep_new);
@@ -615,7 +630,7 @@ package fbk_tb_feature_pkg;
         drain();
         wait_state(1, SLOT_FREE, seen);
       end
-      check(held > 0, $sformatf("an ABORT met a waveform frame in flight (%0d of 3 tries)", held));
+      check(held == 3, $sformatf("an ABORT met a waveform frame in flight (%0d of 3 tries)", held));
 
       info("abort_frame: ABORT of a READY slot");
       load_replica(rep_old);
@@ -1226,11 +1241,14 @@ package fbk_tb_feature_pkg;
       write(REG_IRQ_ENABLE, 0);
     endtask
 
-    // Stray beat and IRQ_STATUS clear in one clock cycle: the event must win
+    // Stray beat and IRQ_STATUS clear in one clock cycle: the event must win. The clear takes effect in
+    // the second access cycle, after the wait state, so the beat goes in there.
     task same_cycle_framing();
       bit [31:0] data;
       bit [31:0] count;
       bit [31:0] count_after;
+      bit        ready;
+      int unsigned waited;
       read(REG_CNT_FRAMING, count);
       while (env.apb_drv.requests.size() != 0 || !env.in_drv.idle_now()) wait_cycles(1);
       wait_cycles(4);
@@ -1245,16 +1263,34 @@ package fbk_tb_feature_pkg;
       @(posedge env.sys.clk_i);
       #0.1;
       env.apb_vif.penable = 1'b1;
-      env.in_vif.tdata = {8{32'h0001_0001}};
-      env.in_vif.tuser = 1'b0;
-      env.in_vif.tlast = 1'b0;
-      env.in_vif.tvalid = 1'b1;
       @(negedge env.sys.clk_i);
-      check(env.apb_vif.pready === 1'b1 && env.in_vif.tready === 1'b1, "clear and stray beat in one cycle");
+      check(env.apb_vif.pready === 1'b0, "PREADY low in the first access cycle of the clear");
+      ready = env.apb_vif.pready === 1'b1;
       @(posedge env.sys.clk_i);
       #0.1;
+      if (!ready) begin
+        env.in_vif.tdata = {8{32'h0001_0001}};
+        env.in_vif.tuser = 1'b0;
+        env.in_vif.tlast = 1'b0;
+        env.in_vif.tvalid = 1'b1;
+        @(negedge env.sys.clk_i);
+        check(env.apb_vif.pready === 1'b1 && env.in_vif.tready === 1'b1, "clear and stray beat in one cycle");
+        ready = env.apb_vif.pready === 1'b1;
+        @(posedge env.sys.clk_i);
+        #0.1;
+        env.in_drv.idle();
+      end
+
+      // End the access only with PREADY, as APB requires, should the wait state differ
+      waited = 0;
+      while (!ready && waited < 16) begin
+        @(negedge env.sys.clk_i);
+        ready = env.apb_vif.pready === 1'b1;
+        @(posedge env.sys.clk_i);
+        #0.1;
+        waited++;
+      end
       env.apb_drv.idle();
-      env.in_drv.idle();
       read(REG_IRQ_STATUS, data);
       check(data[IRQ_FRAMING], $sformatf("FRAMING event in the cycle of its clear wins, IRQ_STATUS %03h", data));
       read(REG_CNT_FRAMING, count_after);
@@ -1445,21 +1481,27 @@ package fbk_tb_feature_pkg;
     endtask
 
     // Beside first_cycle: the consumer is ready in the first cycle after reset and the block has nothing
-    // to send, and the APB access set up in that cycle completes without wait states
+    // to send, and the APB access set up in that cycle completes after the one wait state of a normal
+    // access
     task first_cycle_more();
       @(negedge env.sys.clk_i);
       check(env.out_vif.tready && !env.out_vif.tvalid,
             $sformatf("AXIS out ready in the first cycle after reset with TVALID low, TREADY %b TVALID %b",
                       env.out_vif.tready, env.out_vif.tvalid));
       @(negedge env.sys.clk_i);
+      check(env.apb_vif.psel && env.apb_vif.penable && !env.apb_vif.pready,
+            $sformatf("APB access set up in the first cycle after reset waits in its first access cycle, PSEL %b PENABLE %b PREADY %b",
+                      env.apb_vif.psel, env.apb_vif.penable, env.apb_vif.pready));
+      @(negedge env.sys.clk_i);
       check(env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready,
-            $sformatf("APB access set up in the first cycle after reset completes without wait states, PSEL %b PENABLE %b PREADY %b",
+            $sformatf("APB access set up in the first cycle after reset completes in its second access cycle, PSEL %b PENABLE %b PREADY %b",
                       env.apb_vif.psel, env.apb_vif.penable, env.apb_vif.pready));
     endtask
 
-    // PRIs never closer than PRI_CYCLES, each started as a record begins on AXIS out, or at once when no
-    // output is due, until an input record and an output record are open together. At the PRI spacing the
-    // two rarely overlap on their own, since a PRI's beats take a small part of it.
+    // PRIs never closer than PRI_CYCLES until an input record and an output record are open together.
+    // Within the latency side of the budget a PRI's last output beat comes before the next PRI's beats,
+    // so the consumer holds TREADY low from the first bins of an output record until the next PRI's beats
+    // run, as output backpressure may.
     task open_records(fbk_cfg cfg, int unsigned max_pris = 6);
       int unsigned     sent;
       longint unsigned start;
@@ -1476,8 +1518,11 @@ package fbk_tb_feature_pkg;
           send_pri(stim.make_pri(cfg.n_rec, 0));
           sent++;
         end
+        if (sent > 0 && sent < max_pris && env.in_drv.idle_now() && env.sb.bin > 0 && env.sb.bin < cfg.out_bins() / 4)
+          env.out_mon.hold_low = 1;
         if (cycle - start > 2000000 || (sent == max_pris && env.in_drv.idle_now())) break;
       end
+      env.out_mon.hold_low = 0;
       info($sformatf("reset_ports: records open on both streams after %0d PRIs, %0d bins out", sent, env.sb.bin));
     endtask
 
@@ -1558,9 +1603,10 @@ package fbk_tb_feature_pkg;
       end
       check(w_cycle > first, "first W beat taken after its AW, not before or with it");
 
-      // The block saw no setup phase in reset, so the first cycle after it serves as one
-      check(apb_cycle == first || apb_cycle == first + 1,
-            $sformatf("APB access held through reset completes in the first or second cycle after it (%0d)",
+      // The block saw no setup phase in reset, so the first cycle after it serves as one, followed by the
+      // wait state of a normal access
+      check(apb_cycle == first + 2,
+            $sformatf("APB access held through reset completes in the third cycle after it (%0d)",
                       apb_cycle - first + 1));
       check(id == ID_VALUE, $sformatf("ID read held through reset gives %08h", id));
       waited = 0;

@@ -593,9 +593,10 @@ package fbk_tb_pkg;
       end
     endtask
 
-    // A command waits for table bursts and checks, other accesses must finish quickly
+    // A command waits for table bursts and checks, every other access has one wait state
     task drive(fbk_apb_txn t);
       bit          ready;
+      bit          in_reset;
       int unsigned waited;
       int unsigned limit;
       limit = (t.write && t.addr == REG_CMD) ? cmd_timeout : timeout;
@@ -610,16 +611,21 @@ package fbk_tb_pkg;
       step();
       vif.penable = 1'b1;
       waited = 0;
+      in_reset = !vif.rst_ni;
       do begin
         @(negedge vif.clk_i);
         ready = vif.pready;
         t.rdata = vif.prdata;
         t.slverr = vif.pslverr;
+        if (!vif.rst_ni) in_reset = 1;
         step();
         waited++;
       end while (!ready && waited < limit);
       check(ready, $sformatf("APB %s of %03h completes within %0d cycles", t.write ? "write" : "read", t.addr,
                              limit));
+      if (ready && !in_reset && !(t.write && t.addr == REG_CMD))
+        check(waited == 2, $sformatf("APB %s of %03h completes in its second access cycle (%0d)",
+                                     t.write ? "write" : "read", t.addr, waited));
       vif.psel = 1'b0;
       vif.penable = 1'b0;
       t.done = 1;
