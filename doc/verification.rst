@@ -40,12 +40,13 @@ Testbenches
 
 The top-level testbench in ``dv/tb/`` is class-based: drivers for AXIS in,
 APB4 and AXI4 write, monitors on every port, an AXIS out monitor with random
-backpressure, a scoreboard and one test class per test. Every top-level run
-starts the engine's flops and memories from random values, assertions stay
-on, and a cycle watchdog ends a hung run. Only the hardest units have their
-own testbenches: ``tb_fwd`` and ``tb_inv`` (bit-exact at every size, with
-mixed sizes, stalls and resets) and ``tb_rsqrt``. The testbench also builds
-under Verilator.
+backpressure, a scoreboard and one test class per test. The APB driver checks
+that every access but a CMD write completes in its second access cycle.
+Every top-level run starts the engine's flops and memories from random
+values, assertions stay on, and a cycle watchdog ends a hung run. Only the
+hardest units have their own testbenches: ``tb_fwd`` and ``tb_inv``
+(bit-exact at every size, with mixed sizes, stalls and resets) and
+``tb_rsqrt``. The testbench also builds under Verilator.
 
 Tests
 -----
@@ -74,7 +75,8 @@ backpressure        5% and 50% output backpressure
 stall_pri           Output stalled across a PRI boundary
 commit_rules        Commit checks, refusals, loaded lengths and holes
 no_active           PRIs before any commit
-swap_traffic        Waveform swaps under traffic, reload of a retired slot
+swap_traffic        Waveform swaps under traffic, a swap with records of the
+                    old slot in flight, reload of a retired slot
 abort_frame         ABORT while the waveform frame is in the inverse
 commit_mid_burst    COMMIT during a replica burst
 budget              Compute budget at the edge of each side that can bind, with
@@ -92,6 +94,11 @@ reset_ports         Reset of the block alone in mid-traffic with a transfer
                     of a table master that was not reset
 overload_wave       Waveform commit completing under sustained overload
 mission_latency     Latency and 5% backpressure at the mission's point
+wave_gap_latency    Waveform commits at the mission's point, late in the gap
+                    between PRIs and at three other points of a PRI, with
+                    PRIs exactly PRI_CYCLES apart. Every PRI's latency stays
+                    within PRI_CYCLES, each swap comes at the PRI start the
+                    model predicts, and READY within eight PRIs of its commit
 file_case           38 cases from ``dv/tests/cases`` scored by the float model
 ==================  ===========================================================
 

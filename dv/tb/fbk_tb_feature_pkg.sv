@@ -1964,6 +1964,122 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Waveform commits at the mission's point, issued late in the gap between PRIs and at other points of a
+  // PRI, while PRIs come exactly PRI_CYCLES apart. SHADOW_READY is the only enabled cause, so that irq_o
+  // tells the model when each slot becomes READY.
+  class fbk_test_wave_gap_latency extends fbk_test_swap_traffic;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // First PRI at or after seq whose TLAST plus offset still lies ahead, and the cycle of its commit
+    task commit_point(int unsigned seq, int unsigned offset, output int unsigned at_seq,
+                      output longint unsigned at);
+      at_seq = seq;
+      forever begin
+        while (!env.in_mon.tlast_cycle.exists(at_seq)) wait_cycles(1);
+        at = env.in_mon.tlast_cycle[at_seq] + offset;
+        if (at > cycle + 16) return;
+        at_seq++;
+      end
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      // Late in the gap, just after TLAST, among the channel frames and during the last of them
+      int unsigned offset[4] = '{151000, 1000, 70000, 128000};
+      int unsigned num_pri;
+      int unsigned seq0;
+      int unsigned seq;
+      int unsigned at_seq;
+      int unsigned active;
+      int          swap = 0;
+      bit          err;
+      bit [31:0]   status;
+      longint unsigned at;
+      longint unsigned commit_at;
+      longint unsigned ready_at;
+      longint unsigned seen;
+      longint      lat;
+      longint      worst;
+
+      cfg = new();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.real_mode = 1;
+      cfg.pri_cycles = 159900;
+      check(cfg.budget() <= cfg.pri_cycles, $sformatf("%s passes the budget at PRI_CYCLES %0d (needs %0d)",
+                                                      cfg.sprint(), cfg.pri_cycles, cfg.budget()));
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+      replica = chirp(cfg.l_u);
+      setup_wave(cfg, replica);
+      active = 0;
+
+      // Every PRI queued at once, without gaps between beats, so that TLAST beats are exactly PRI_CYCLES
+      // apart
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+      stim.randomize_mix(replica, cfg.n_rec);
+      num_pri = 11;
+      seq0 = env.in_mon.next_seq;
+      send_pris(cfg, num_pri, cfg.pri_cycles);
+
+      seq = seq0;
+      foreach (offset[i]) begin
+        wait_state(1 - active, SLOT_FREE, seen);
+        replica = chirp(cfg.l_u);
+        write_sizes(cfg);
+        write_regset(cfg);
+        load_replica(replica);
+        commit_point(seq, offset[i], at_seq, at);
+        while (cycle < at) wait_cycles(1);
+        clear_ready();
+        command(CMD_WAVE_COMMIT, err);
+        commit_at = cycle;
+        check(!err, $sformatf("waveform commit %0d cycles after the TLAST of PRI %0d accepted", offset[i], at_seq));
+        wait_ready(commit_at, ready_at, 8 * cfg.pri_cycles);
+        info($sformatf("wave_gap_latency: commit %0d cycles after the TLAST of PRI %0d, READY %0d cycles later",
+                       offset[i], at_seq, ready_at - commit_at));
+        check(ready_at > commit_at && ready_at - commit_at <= 8 * cfg.pri_cycles,
+              $sformatf("READY within eight PRIs of the commit (%0d cycles)", ready_at - commit_at));
+        if (first_pri_from(ready_at) < 0) begin
+          read_status(status);
+          if (first_pri_from(ready_at) < 0)
+            check(slot_state(status, 1 - active) == SLOT_READY,
+                  $sformatf("slot %0d READY before the next PRI start, STATUS %08h", 1 - active, status));
+        end
+        while (first_pri_from(ready_at) < 0 && !(env.in_drv.idle_now() && cycle > env.in_drv.last_start + cfg.pri_cycles))
+          wait_cycles(16);
+        if (first_pri_from(ready_at) < 0) begin
+          check(0, $sformatf("a PRI starts after READY within the %0d PRIs sent", num_pri));
+          break;
+        end
+        wait_swap(ready_at, swap, status);
+        check(status[0] && status[2] == 1 - active && slot_state(status, 1 - active) == SLOT_ACTIVE,
+              $sformatf("slot %0d ACTIVE from PRI %0d, STATUS %08h", 1 - active, swap, status));
+        active = 1 - active;
+        seq = swap;
+      end
+      check(swap < seq0 + num_pri, $sformatf("every swap within the %0d PRIs sent (last at PRI %0d)", num_pri, swap));
+      wait_input_done();
+      drain();
+
+      worst = 0;
+      for (int s = seq0; s < seq0 + num_pri; s++) begin
+        lat = latency(s);
+        check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d: TLAST to last output beat %0d cycles, within PRI_CYCLES %0d",
+                                                          s, lat, cfg.pri_cycles));
+        if (lat > worst) worst = lat;
+        if (s > seq0)
+          check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
+                $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
+      end
+      info($sformatf("wave_gap_latency: TLAST to last output beat at most %0d cycles over %0d PRIs, PRI_CYCLES %0d",
+                     worst, num_pri, cfg.pri_cycles));
+      expect_no_overrun();
+    endtask
+  endclass
+
   // A counter stops at its maximum
   class fbk_test_counter_saturation extends fbk_feature_test;
     function new(fbk_env env);
@@ -2043,6 +2159,7 @@ package fbk_tb_feature_pkg;
     fbk_test_mission_latency  mission_latency;
     fbk_test_fill_edge        fill_edge;
     fbk_test_counter_saturation counter_saturation;
+    fbk_test_wave_gap_latency wave_gap_latency;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -2058,6 +2175,7 @@ package fbk_tb_feature_pkg;
       "overload_wave": begin overload_wave = new(env); return overload_wave; end
       "mission_latency": begin mission_latency = new(env); return mission_latency; end
       "fill_edge": begin fill_edge = new(env); return fill_edge; end
+      "wave_gap_latency": begin wave_gap_latency = new(env); return wave_gap_latency; end
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
       default: return null;
     endcase
