@@ -6,24 +6,6 @@ reason. Failing runs stay in the regression list and are named in
 ``dv/tests/known_failures.txt``, so ``make test`` reports them without
 failing.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Item
-     - Reason
-   * - irq_causes
-     - Its last step drives an IRQ_STATUS clear by hand and checks PREADY in
-       the first access cycle, as for an access without wait states. Every
-       normal access now has one wait state (*Flameback-DPC interface*,
-       section Registers), so the check fails and the register block's own
-       assertions fire when the test ends the access before PREADY. The
-       test's hand-driven access has to wait for PREADY and put the stray
-       beat in the cycle of the clear. The earlier steps pass.
-
 Targets and limits
 ------------------
 
@@ -70,13 +52,18 @@ Targets and limits
      - At the mission's point the latency from TLAST to the last output beat
        is 155,454 cycles in real mode against 159,900 (mission_latency), a
        margin of 2.8%.
-   * - Waveform frame after a long wait
-     - The waveform frame now starts only back to back with a PRI's last
-       channel frame, which the latency side of the budget covers. A frame
-       that has waited 2·PRI_CYCLES still starts at the next frame boundary
-       and can delay the next PRI by up to U·N_fft cycles of its slot. This
-       happens only when PRIs come faster than PRI_CYCLES or when the stream
-       resumes just as such a frame starts after a pause in the PRIs.
+   * - Waveform frame after a wait
+     - A waveform frame that has waited 2·PRI_CYCLES starts at the next
+       frame boundary and can delay the next PRI by up to U·N_fft cycles,
+       which the latency side of the budget does not cover (*Flameback-DPC
+       specification*, section Limits checked at COMMIT). This needs PRIs
+       that come faster than PRI_CYCLES, or a stream that resumes within the
+       frame after a commit made while no PRIs arrived, and no latency
+       figure has been taken for it. With PRIs exactly PRI_CYCLES apart at
+       the mission's point in real mode and commits 151,000, 1,000, 70,000
+       and 128,000 cycles after a PRI's TLAST, the latency stayed at or
+       below 155,453 cycles against 159,900 (``make test-sim``,
+       wave_gap_latency).
    * - Mode switch in the budget
      - The latency side adds N_fft once for a switch from real to complex
        mode, the wait of the split pass of a real record until the complex
@@ -122,10 +109,11 @@ Verification gaps
    * - APB access held through reset
      - The interface does not say when an APB access completes whose setup
        phase fell in a reset of the block alone. The block takes the first
-       cycle after the release as the setup phase and completes the access in
-       the second cycle, without error. reset_ports checks for that reading,
-       which the interface document should state, or else require the APB
-       master to be reset with the block.
+       cycle after the release as the setup phase, adds the wait state of a
+       normal access and completes the access in the third cycle, without
+       error. reset_ports checks for that reading, which the interface
+       document should state, or else require the APB master to be reset with
+       the block.
    * - Swap timing in the model
      - With SHADOW_READY as the only enabled cause, the model swaps at the
        first PRI whose TUSER beat comes in or after the cycle in which
