@@ -275,7 +275,9 @@ irq_o                             Low
 ================================  ==============================================
 
 The first cycle after the synchronized release accepts a transfer on every
-port. Reset clears both slots to FREE, the active and pending sets, every
+port. An APB access takes that cycle as its setup phase, even when the master
+held PSEL and PENABLE through the release, and then has the normal wait state,
+so such an access completes in the third cycle after the release. Reset clears both slots to FREE, the active and pending sets, every
 counter, the PRI sequence number, IRQ_STATUS and IRQ_ENABLE. The shadow
 registers reset to zero. The table master and the stream consumer must be
 reset with the block or drained before ``rst_ni`` is asserted, because W beats

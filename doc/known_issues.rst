@@ -106,14 +106,6 @@ Verification gaps
        survive and are equivalent by reasoning (a write past an array end,
        and a register read only under a valid bit), but no equivalence proof
        has been run, so they stand here.
-   * - APB access held through reset
-     - The interface does not say when an APB access completes whose setup
-       phase fell in a reset of the block alone. The block takes the first
-       cycle after the release as the setup phase, adds the wait state of a
-       normal access and completes the access in the third cycle, without
-       error. reset_ports checks for that reading, which the interface
-       document should state, or else require the APB master to be reset with
-       the block.
    * - Swap timing in the model
      - With SHADOW_READY as the only enabled cause, the model swaps at the
        first PRI whose TUSER beat comes in or after the cycle in which
