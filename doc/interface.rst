@@ -72,6 +72,7 @@ Output stream
 
 Each beat is one range bin of one record, with standard AXI4-Stream valid and
 ready. TDATA, TUSER and TLAST hold while TVALID is high and TREADY low.
+TLAST is low whenever TVALID is low, while TDATA and TUSER are undefined then.
 Records leave in acceptance order, by PRI and then by increasing channel
 number among the enabled channels, and each record's bins leave in increasing
 range. Every record ends with TLAST. The MF window gives U·(N_rec − M) beats,
@@ -267,7 +268,7 @@ synchronizer, so the logic leaves reset on the second rising edge of
 Port                              During reset
 ================================  ==============================================
 s_axis_tready_o                   Low
-m_axis_tvalid_o                   Low, a record cut by reset ends without TLAST
+m_axis_tvalid_o, m_axis_tlast_o   Low, a record cut by reset ends without TLAST
 pready_o, pslverr_o               Low
 s_axi_awready_o, s_axi_wready_o   Low
 s_axi_bvalid_o                    Low, a burst cut by reset gets no B response

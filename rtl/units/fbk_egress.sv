@@ -271,7 +271,9 @@ module fbk_egress
   assign m_axis_tvalid_o = !fifo_empty;
   assign m_axis_tdata_o  = {pop_beat.q, pop_beat.i};
   assign m_axis_tuser_o  = {pop_beat.sat, pop_beat.seq, pop_beat.chan};
-  assign m_axis_tlast_o  = pop_beat.last;
+  // TLAST is held low without a beat, so that it is never unknown even though
+  // the FIFO's data words are not reset
+  assign m_axis_tlast_o  = m_axis_tvalid_o && pop_beat.last;
 
   // Stall
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,6 +286,7 @@ module fbk_egress
   // Assertions
   `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `FBK_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o)
+  `FBK_ASSERT_KNOWN(a_tlast_known, m_axis_tlast_o)
   `FBK_ASSERT_KNOWN(a_tready_known, m_axis_tready_i)
   `FBK_ASSERT_HOLD(a_axis_hold, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tuser_o,
                                                                    m_axis_tlast_o})
