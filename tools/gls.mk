@@ -21,7 +21,17 @@ GLS_SIM_OPTS := -nospecify --threads $(GLS_THREADS)
 # is newer than it.
 GLS_SYNTH_INPUTS := $(shell find rtl -path rtl/models -prune -o -type f -print) $(SYNTH_SDC) $(SYNTH_TCL)
 
-.PHONY: gls
+.PHONY: gls gls-rtl
+
+# Each run's test tally and known-output summary; a log without the summary
+# fails the target. Takes the status of the runs in $$status.
+define gls_summary
+	for log in $(1)/*.log; do \
+	  grep -H '^[0-9]* passed, [0-9]* failed$$' $$log; \
+	  grep -H '^known outputs: [^f]' $$log || { echo "$$log: no known-output summary"; status=1; }; \
+	done; \
+	exit $$status
+endef
 
 $(GLS_NETLIST): $(GLS_SYNTH_INPUTS)
 	$(call synth_run,fbk_top,rtl/fbk.f)
@@ -29,9 +39,22 @@ $(GLS_NETLIST): $(GLS_SYNTH_INPUTS)
 gls: $(GLS_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	@for file in $(GLS_CELLS); do test -f $$file || { echo "gls: $$file is missing"; exit 1; }; done
+	rm -f $(GLS_DIR)/*.log
 	$(PYTHON) dv/run_tests.py --list $(GLS_LIST) --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) \
 	  --top-opt=$(SIM_TOP_OPT) --cache-opt=$(SIM_CACHE_OPT) --out $(GLS_DIR) --jobs 1 \
 	  --timeout $(GLS_TIMEOUT) $(if $(ONLY),--only '$(ONLY)') \
-	  -- $(GLS_NETLIST) $(GLS_CELLS) $(GLS_SIM_OPTS)
+	  -- $(GLS_NETLIST) $(GLS_CELLS) $(GLS_SIM_OPTS); \
+	status=$$?; $(call gls_summary,$(GLS_DIR))
+
+# The same runs and check on the RTL from X, which tells a fault of the
+# design from one of synthesis
+gls-rtl:
+	rm -rf $(GLS_DIR)/rtl
+	mkdir -p $(GLS_DIR)/rtl
+	sed 's|dv/gls/gls\.f|dv/gls/rtl.f|' $(GLS_LIST) > $(GLS_DIR)/rtl/regress.txt
+	$(PYTHON) dv/run_tests.py --list $(GLS_DIR)/rtl/regress.txt --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) \
+	  --top-opt=$(SIM_TOP_OPT) --cache-opt=$(SIM_CACHE_OPT) --out $(GLS_DIR)/rtl --jobs 1 \
+	  $(if $(ONLY),--only '$(ONLY)') -- --threads $(GLS_THREADS); \
+	status=$$?; $(call gls_summary,$(GLS_DIR)/rtl)
 
 .DEFAULT_GOAL := $(gls_saved_goal)
