@@ -113,6 +113,12 @@ Verification gaps
        takes from a TUSER beat to its swap decision, so a TUSER beat within a
        cycle or two of READY can be predicted at the wrong PRI. No run has
        been seen to hit that window, and no test aims at it.
+   * - Gate-level simulation
+     - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
+       the synthesized netlist, without delays and from X only. The netlist
+       is too slow for the whole list (the two runs took 29.5 minutes), so real mode, UMF, ZMF, resets in traffic and the file cases
+       have not been run on a netlist. No routed netlist and no SDF timing
+       has been simulated.
 
 Steps not yet done
 ------------------
@@ -126,5 +132,5 @@ Steps not yet done
    * - Place and route
      - ``make pnr`` is not set up. syn/config.mk holds the flow settings,
        untested.
-   * - Equivalence and gate-level simulation
-     - No synthesized netlist has been checked against the RTL or simulated.
+   * - Equivalence
+     - No synthesized netlist has been checked against the RTL.

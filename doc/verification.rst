@@ -108,3 +108,38 @@ MF, ZMF and UMF, the tutorial's N = 500, M = 80 example at U = 1 and U = 8,
 real mode with the real and complex equivalence, and the blind-range gain
 table computed from the tutorial's gain definition. Each case directory was
 written by ``dv/pymodel/gen_cases.py`` and says so.
+
+Gate-level simulation
+---------------------
+
+``make gls`` (outside CI) runs the lines of ``dv/gls/regress.txt`` on the
+synthesized netlist of fbk_top. It reuses the netlist in ``build/syn/fbk_top``
+and runs synthesis first only when the RTL, the constraints or the synthesis
+script is newer. The testbench is the top-level one without change, because
+it reaches the engine through its ports alone and needs no define for the
+netlist. ``dv/gls/gls.f`` lists the package, the behavioural models of the RAM
+macros and the testbench, and the make target adds the netlist and the
+platform's functional cell models with their timing blocks off. Unlike the
+RTL runs, these start with no random state: every flop and macro word is X
+in four states until the logic sets it.
+
+In every gate-level run ``dv/gls/fbk_gls_known_check.sv`` is bound into
+tb_top. From the first clock edge after reset is asserted it checks, at both
+clock edges, that none of the control outputs is X or Z:
+
+* s_axis_tready_o, m_axis_tvalid_o and m_axis_tlast_o
+* pready_o and pslverr_o
+* s_axi_awready_o, s_axi_wready_o and s_axi_bvalid_o
+* irq_o
+
+It keeps its own tally, apart from the test's "N passed, M failed" line,
+prints a "known outputs" summary with the count of unknown edges per output,
+and fails the run on any unknown edge. ``make gls`` prints these summaries.
+``make gls-rtl`` runs the same list and check on the RTL, also without a
+random state, which tells a fault of the design from one of synthesis.
+
+The list holds no_active seed 1 (N_fft 512, records before and after the
+first commit, 85,808 cycles) and mf_sizes seed 1 (every N_fft from 256 to
+4,096, 584,454 cycles). Both compare every output beat with the class model,
+as in the RTL runs. The two runs took 29.5 minutes on the netlist, against
+under a minute on the RTL, so the other tests are left to the RTL runs.

@@ -65,6 +65,7 @@ make formal    # SymbiYosys proofs at small sizes
 make mutants   # deliberate test bugs, each run against its test
 make coverage  # line and branch coverage under Verilator (outside CI)
 make synth     # full-design synthesis at the slow corner (outside CI)
+make gls       # top-level tests on the synthesized netlist from X (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
@@ -89,6 +90,8 @@ place and route has been run.
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
+| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (66,663 checks, 584,454 cycles) and no_active seed 1 (1,827 checks, 85,808 cycles), 29 min 33 s for both | `make gls` |
+| Control outputs never X or Z from the first clock edge after reset assertion | failed: m_axis_tlast_o X whenever m_axis_tvalid_o is low, the other eight known throughout, the same on the RTL (`make gls-rtl`) | `make gls` |
 
 The RTL is about 9,100 lines (the generated twiddle table aside), the
 testbench, class model and unit testbenches about 6,800 lines.
