@@ -139,11 +139,16 @@ Offset  Name         Acc.  Fields
 0x0C0   PRI_SEQ      RO    15..0 sequence number of the next PRI
 0x100   NOISE_LO     RO    Channel c at 0x100 + 16c: noise sum bits 31..0.
                            Reading it captures the channel's other three
-                           words
+                           words, from the same estimate (see below)
 0x104   NOISE_MID    RO    Noise sum bits 63..32, as captured
 0x108   NOISE_HI     RO    13..0 noise sum bits 77..64, as captured
 0x10C   NOISE_CNT    RO    14..0 bins in the sum, as captured
 ======  ===========  ====  =====================================================
+
+A NOISE_LO read returns and captures the estimate held at the start of its
+first access cycle. An estimate of the same channel published in that cycle
+is seen by the next NOISE_LO read, so the four words of one capture always
+come from one estimate.
 
 Slot states in STATUS are 0 FREE, 1 COMPUTING, 2 READY, 3 ACTIVE and
 4 RETIRED. CAUSE values are 0 none, 1 PENDING, 2 RANGE, 3 FILL, 4 MASK,
