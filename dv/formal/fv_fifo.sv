@@ -116,6 +116,44 @@ module fv_fifo #(
     end
   end
 
+  // Helper invariants for induction, RAM-backed FIFO with the behavioural RAM.
+  // The words in order are the output buffer, the read in flight and then
+  // the RAM from the read pointer on.
+`ifdef FV_RAM_STUB
+  if (DEPTH * WIDTH > 4096) begin : g_ram_helpers
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+    function automatic logic [PTR_W-1:0] wrap(input int unsigned index);
+      return PTR_W'((index >= DEPTH) ? index - DEPTH : index);
+    endfunction
+
+    int unsigned buffered;
+    int unsigned ram_ahead;
+
+    assign buffered  = 32'(u_dut.g_ram.out_count_q) + 32'(u_dut.g_ram.read_pending_q);
+    assign ram_ahead = 32'(ahead_q) - buffered;
+
+    always_comb begin
+      if (rst_ni) begin
+        a_write_ptr : assert (u_dut.wr_ptr_q ==
+            wrap(32'(u_dut.rd_ptr_q) + 32'(u_dut.g_ram.stored_q)));
+        a_count_bound : assert (32'(count_q) <= DEPTH);
+        a_read_ptr : assert (32'(u_dut.rd_ptr_q) < DEPTH);
+        a_buffer_bound : assert (buffered <= 2);
+        a_level_sum : assert (32'(level) == 32'(u_dut.g_ram.stored_q) + buffered);
+        a_no_collision : assert (!(u_dut.g_ram.ram_we && u_dut.g_ram.ram_re) ||
+            u_dut.wr_ptr_q != u_dut.rd_ptr_q);
+        a_in_buffer : assert (!tracking_q || 32'(ahead_q) >= 32'(u_dut.g_ram.out_count_q) ||
+            u_dut.g_ram.out_q[ahead_q[0]] == track_q);
+        a_in_flight : assert (!(tracking_q && u_dut.g_ram.read_pending_q &&
+            32'(ahead_q) == 32'(u_dut.g_ram.out_count_q)) || u_dut.g_ram.u_ram.rdata_q == track_q);
+        a_in_ram : assert (!tracking_q || 32'(ahead_q) < buffered ||
+            u_dut.g_ram.u_ram.mem_q[wrap(32'(u_dut.rd_ptr_q) + ram_ahead)] == track_q);
+      end
+    end
+  end
+`endif
+
   // Reached: a word that waited behind others comes out
   always_comb begin
     if (rst_ni) c_out_behind : cover (popped_q && DEPTH > 1 && count_q == '0);

@@ -219,6 +219,82 @@ module fv_sched
     end
   end
 
+  // Command handshake with the register block
+  always_comb begin
+    if (rst_ni) begin
+      a_cmd_valid : assert (u_dut.u_regs.cmd_valid_q == (u_dut.u_regs.state_q == 2'd2));
+      a_apb_state : assert (u_dut.u_regs.state_q != 2'd3);
+      a_cmd_one_hot : assert (!u_dut.u_regs.cmd_valid_q || u_dut.u_regs.cmd_q inside {3'd1, 3'd2, 3'd4});
+      a_cmd_commit : assert (u_dut.cmd_state_q == 2'd0 ||
+          (u_dut.u_regs.cmd_valid_q && !u_dut.u_regs.cmd_q[CMD_ABORT]));
+      a_check_idle : assert (u_dut.u_check.valid_q == '0 || u_dut.cmd_state_q == 2'd2);
+      a_check_one : assert (u_dut.cmd_state_q != 2'd2 ||
+          u_dut.u_check.valid_q inside {4'b0001, 4'b0010, 4'b0100, 4'b1000});
+      a_settled : assert (!u_dut.settled_q || u_dut.cmd_state_q inside {2'd1, 2'd2});
+      a_decide_pending : assert (!(u_dut.cmd_state_q == 2'd3 && u_dut.final_cause_q == CAUSE_NONE) ||
+          (!u_dut.pend_q && (u_dut.is_wave || u_dut.act_valid_q)));
+    end
+  end
+
+  // A COMMIT is answered within COMMIT_BOUND cycles in which the table port
+  // is idle. Cycles spent waiting for the table port's last burst are not
+  // counted because the AXI master sets their number.
+  localparam int unsigned COMMIT_BOUND = 8;
+
+  logic [3:0] commit_wait_q;
+  logic commit_open;
+
+  assign commit_open = u_dut.u_regs.cmd_valid_q && !u_dut.cmd_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !commit_open) commit_wait_q <= '0;
+    else if (!(u_dut.cmd_state_q == 2'd1 && tbl_busy_i) && commit_wait_q != 4'hf)
+      commit_wait_q <= commit_wait_q + 4'd1;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_commit_answered : assert (32'(commit_wait_q) < COMMIT_BOUND);
+      a_commit_wait_idle : assert (u_dut.cmd_state_q != 2'd0 || commit_wait_q == '0);
+      a_commit_wait_hold : assert (u_dut.cmd_state_q != 2'd1 || commit_wait_q <= 4'd2);
+      a_commit_wait_settled : assert (!(u_dut.cmd_state_q == 2'd1 && !u_dut.settled_q) ||
+          commit_wait_q <= 4'd1);
+      a_commit_wait_check : assert (u_dut.cmd_state_q != 2'd2 ||
+          u_dut.u_check.valid_q != '0 || commit_wait_q <= 4'd3);
+    end
+  end
+
+  // A retired slot with no records in flight is FREE a cycle later, and a
+  // record starts only on a slot that is ACTIVE or becomes ACTIVE at once
+  logic [1:0] drained_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < 2; s++) begin
+      drained_q[s] <= rst_ni && slot_state[s] == SLOT_RETIRED && flight_q[s] == '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_retired_freed0 : assert (!drained_q[0] || slot_state[0] == SLOT_FREE);
+      a_retired_freed1 : assert (!drained_q[1] || slot_state[1] == SLOT_FREE);
+      a_record_slot : assert (!pri_accept_i || slot_state[nxt_slot] == SLOT_ACTIVE ||
+          (u_dut.swap && slot_state[nxt_slot] == SLOT_READY));
+    end
+  end
+
+  // The slot being computed has no records in flight, and after an abort the
+  // computation's end frees its slot instead of making it READY
+  always_comb begin
+    if (rst_ni) begin
+      a_written_idle0 : assert (!(slot_state[0] inside {SLOT_FREE, SLOT_COMPUTING}) || flight_q[0] == '0);
+      a_written_idle1 : assert (!(slot_state[1] inside {SLOT_FREE, SLOT_COMPUTING}) || flight_q[1] == '0);
+      a_start_free : assert (!wc_start || slot_state[shadow_slot] == SLOT_COMPUTING);
+      a_abort_frees : assert (!(wc_done_i && (aborted_q || wc_abort)) ||
+          u_dut.state_d[u_dut.shadow_q] == SLOT_FREE);
+    end
+  end
+
   always_comb begin
     if (rst_ni) c_swap_retire : cover (slot_state[0] == SLOT_ACTIVE && slot_state[1] == SLOT_RETIRED);
   end

@@ -170,6 +170,18 @@ module fv_spec_buf
       a_fill0 : assert (!(filled[0] && u_dut.state_q[0] == 2'd1) || waiting_q[0]);
       a_fill1 : assert (!(filled[1] && u_dut.state_q[1] == 2'd1) || waiting_q[1]);
       a_in_use : assert (2'(claimed_q - done_q) <= 2'd2);
+      a_order_take_landed : assert (2'(taken_q - done_q) <= 2'(landed_q - done_q));
+    end
+  end
+
+  // A full or taken buffer holds a landed record, a filling one is not owned
+  for (genvar b = 0; b < 2; b++) begin : g_state_helpers
+    always_comb begin
+      if (rst_ni) begin
+        a_full_filled : assert (!(u_dut.state_q[b] inside {2'd2, 2'd3}) ||
+            (filled[b] && !waiting_q[b] && u_dut.landed_q[b]));
+        a_fill_not_owned : assert (u_dut.state_q[b] != 2'd1 || (in_use[b] && !owned[b]));
+      end
     end
   end
 

@@ -166,6 +166,33 @@ module fv_tbl_port
     end
   end
 
+  // Scheduler rule: a slot leaves FREE only on an accepted waveform commit,
+  // which holds the port and waits until the port is idle
+  logic hold_prev_q;
+  logic busy_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    hold_prev_q <= tbl_hold_i;
+    busy_prev_q <= busy;
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_rule
+    always_comb begin
+      if (rst_ni && u_dut.state_q[s] == SLOT_FREE && slot_state[s] != SLOT_FREE) begin
+        assume (hold_prev_q && !busy_prev_q);
+      end
+    end
+  end
+
+  // Table writes reach only a FREE slot, so never one that records read
+  always_comb begin
+    if (rst_ni) begin
+      a_write_free : assert (!wr_en || slot_state[wr_slot] == SLOT_FREE);
+      a_burst_free : assert (!(u_dut.burst_q && !u_dut.drop_q) || slot_state[u_dut.slot_q] == SLOT_FREE);
+      a_lane_free : assert (u_dut.pend_q == '0 || slot_state[u_dut.lane_slot_q] == SLOT_FREE);
+    end
+  end
+
   // Reached: two responses owed, then taken in order
   always_comb begin
     if (rst_ni) c_two_owed : cover (owed_q == 2'd2 && b_fire);
