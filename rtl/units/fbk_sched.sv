@@ -559,4 +559,46 @@ module fbk_sched
   `FBK_COVER(AbortRaceC, abort_now && pend_q && wc_done_i)
   `FBK_COVER(CountBothC, pri_accept_i && rec_done_i && (nxt_slot_q == rec_done_slot_i))
 
+  // Slot ownership and progress
+  `FBK_ASSERT(RecordSlotA, pri_accept_i |-> state_q[nxt_slot_q] == SLOT_ACTIVE ||
+                                            (swap && state_q[nxt_slot_q] == SLOT_READY))
+  `FBK_ASSERT(StartFreeSlotA, wc_start_q |-> state_q[shadow_q] == SLOT_COMPUTING && count_q[shadow_q] == '0)
+
+  for (genvar s = 0; s < 2; s++) begin : g_progress
+    `FBK_ASSERT(RetiredFreedA, state_q[s] == SLOT_RETIRED && count_q[s] == '0 |=> state_q[s] == SLOT_FREE)
+  end
+
+`ifdef FBK_ASSERTIONS_ON
+  // A COMMIT is answered within COMMIT_BOUND cycles in which the table port is
+  // idle. The wait for the last table burst is not counted.
+  localparam int unsigned COMMIT_BOUND = 8;
+
+  logic [3:0] commit_wait_q;
+  logic wave_aborted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_wait_q <= '0;
+    end else if (!cmd_valid || cmd_done) begin
+      commit_wait_q <= '0;
+    end else if (!(cmd_state_q == CMD_HOLD && tbl_busy_i) && commit_wait_q != '1) begin
+      commit_wait_q <= commit_wait_q + 4'd1;
+    end
+  end
+
+  // An aborted computation never makes its slot READY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wave_aborted_q <= 1'b0;
+    end else if (wc_start_q || wc_done_i) begin
+      wave_aborted_q <= 1'b0;
+    end else if (wc_abort_q) begin
+      wave_aborted_q <= 1'b1;
+    end
+  end
+
+  `FBK_ASSERT(CommitAnsweredA, 32'(commit_wait_q) < COMMIT_BOUND)
+  `FBK_ASSERT(AbortFreesA, wc_done_i && (wave_aborted_q || wc_abort_q) |=> state_q[$past(shadow_q)] == SLOT_FREE)
+`endif
+
 endmodule

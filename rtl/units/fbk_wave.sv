@@ -532,4 +532,24 @@ module fbk_wave
   `FBK_ASSERT(a_post_done_in_phase, post_done |-> state_q == ST_POST)
   `FBK_COVER(c_zero_energy, wc_done_o && wc_result_o == CAUSE_ZERO_ENERGY)
 
+  // Slot writes of a computation
+  `FBK_ASSERT(a_fold_computing, fold_we |-> slot_state_i[slot_q] == SLOT_COMPUTING)
+
+`ifdef FBK_ASSERTIONS_ON
+  // Nothing is written to the slot once its computation is aborted
+  logic abort_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_seen_q <= 1'b0;
+    end else if (wc_start_i) begin
+      abort_seen_q <= 1'b0;
+    end else if (wc_abort_i && state_q != ST_IDLE) begin
+      abort_seen_q <= 1'b1;
+    end
+  end
+
+  `FBK_ASSERT(a_no_write_after_abort, abort_seen_q |-> !(pass_en && pass_we) && !fold_we)
+`endif
+
 endmodule
