@@ -45,7 +45,8 @@ elab:
 
 # Deliberate test bugs, each applied to a copy of the tree and run against its test
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS) \
+	  --ref-cmd '$(MUTANT_REF_CMD)'
 
 clean:
 	rm -rf $(BUILD)
