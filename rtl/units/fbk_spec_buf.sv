@@ -233,4 +233,27 @@ module fbk_spec_buf
   `FBK_ASSERT_KNOWN(a_out_known, {ready_o, spec_valid_o, idle_o, complex_ahead_o})
   `FBK_ASSERT(a_spec_known, spec_valid_o |-> !$isunknown({spec_desc_o, spec_stats_o}))
 
+`ifdef FBK_ASSERTIONS_ON
+  // Descriptors reach the multiplier in claim order
+  desc_t claimed_desc_q[NUM_BUFS];
+  logic claim_count_q;
+  logic take_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_count_q <= 1'b0;
+      take_count_q  <= 1'b0;
+    end else begin
+      if (claim_i) claim_count_q <= !claim_count_q;
+      if (spec_take_i) take_count_q <= !take_count_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (claim_i) claimed_desc_q[claim_count_q] <= claim_desc_i;
+  end
+
+  `FBK_ASSERT(a_desc_in_order, spec_take_i |-> spec_desc_o == claimed_desc_q[take_count_q])
+`endif
+
 endmodule
