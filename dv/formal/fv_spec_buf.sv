@@ -23,7 +23,8 @@ module fv_spec_buf
     input logic                    spec_take_i,
     input logic                    spec_done_i,
     input logic                    spec_rd_en_i,
-    input logic [FWD_MAX_LOG2-1:0] spec_rd_addr_i
+    input logic [FWD_MAX_LOG2-1:0] spec_rd_addr_i,
+    input logic                    pick_i
 );
 
   logic started_q = 1'b0;
@@ -194,6 +195,33 @@ module fv_spec_buf
                (u_dut.g_buf[b].g_bank[h].pass_hit && pass_we_i))));
         end
       end
+    end
+  end
+
+  // One claimed record picked and followed to its release: the multiplier
+  // takes it with the descriptor it was claimed with, in claim order
+  logic tracking_q;
+  logic [1:0] track_rec_q;
+  desc_t track_desc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tracking_q <= 1'b0;
+    end else if (!tracking_q && claim_i && pick_i) begin
+      tracking_q   <= 1'b1;
+      track_rec_q  <= claimed_q;
+      track_desc_q <= claim_desc_i;
+    end else if (tracking_q && spec_done_i && done_q == track_rec_q) begin
+      tracking_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_desc_order : assert (!(tracking_q && spec_take_i && taken_q == track_rec_q) ||
+          spec_desc == track_desc_q);
+      a_track_in_use : assert (!tracking_q || 2'(track_rec_q - done_q) < 2'(claimed_q - done_q));
+      a_track_stored : assert (!tracking_q || u_dut.desc_q[track_rec_q[0]] == track_desc_q);
     end
   end
 
