@@ -97,15 +97,32 @@ Verification gaps
        Verilator only. Neither occurs in the simulator that runs ``make
        test``.
    * - Formal depth
-     - The scheduler and spectrum-buffer proofs are bounded (depth 50 and 24)
-       because induction did not close. The RAM-backed FIFO proof is bounded
-       at depth 10.
+     - Every proof of ``make formal`` closes by induction except the
+       RAM-backed FIFO with the real RAM wrapper, which is bounded at depth
+       10 because its register-file tiles make each step slow. Its control
+       is proved by induction with a behavioural RAM of the same timing. The
+       COMMIT bound of 8 cycles is counted over cycles in which the table
+       port is idle, and the table-port job assumes the scheduler's rule for
+       leaving FREE, which the scheduler job proves. The waveform unit has no
+       proof job, so its rule that nothing is written to an aborted slot runs
+       in simulation only.
+   * - Formal front end
+     - Yosys's ``read_slang`` turns a write to an unpacked-array element past
+       the array end into a write of unknown data to element 0, where the
+       language drops the write. This was seen on the mutant of row 23 and on
+       a small probe. A proof over code with such a write would not match
+       simulation, so row 23 is proved by elaboration in the synthesis front
+       end instead.
    * - Mutants
-     - Of the 30 deliberate test bugs, 26 are caught. Two are waived as
-       equivalent (rows 21 and 22 of dv/mutants/mutants.tsv). Rows 23 and 30
-       survive and are equivalent by reasoning (a write past an array end,
-       and a register read only under a valid bit), but no equivalence proof
-       has been run, so they stand here.
+     - Of the 30 deliberate test bugs in dv/mutants/mutants.tsv, rows 21, 22,
+       23 and 30 are proved equivalent to the original unit by ``make
+       mutants``, so none is waived. Row 21 is equivalent only in its place:
+       the proof compares the pre-pass energy from the first start on,
+       because the waveform unit reads it only after starting the pre-pass.
+       The reset proof of row 30 starts both copies with their registers
+       that have no reset at zero, and its induction step covers every state
+       in which the copies agree. The other 26 rows are run against their
+       tests.
    * - Swap timing in the model
      - With SHADOW_READY as the only enabled cause, the model swaps at the
        first PRI whose TUSER beat comes in or after the cycle in which

@@ -109,6 +109,36 @@ real mode with the real and complex equivalence, and the blind-range gain
 table computed from the tutorial's gain definition. Each case directory was
 written by ``dv/pymodel/gen_cases.py`` and says so.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the units where simulation is weakest:
+the FIFOs, the table port, the scheduler and the spectrum buffer. The proofs
+show that records leave every FIFO and the spectrum buffer in order with
+nothing lost or duplicated, that no slot or spectrum buffer is written while
+something that reads it is in flight, that a COMMIT is answered within 8
+cycles of an idle table port, and that a RETIRED slot with no records in
+flight is FREE a cycle later. All of them close by induction except the
+RAM-backed FIFO with its real RAM wrapper, which is bounded at 10 cycles.
+``dv/formal/README.rst`` lists the jobs, their sizes and depths. Each of
+these properties is also a concurrent assertion in its unit, so every
+simulation checks it as well.
+
+Mutants
+-------
+
+``make mutants`` applies each deliberate test bug of
+``dv/mutants/mutants.tsv`` to a copy of the tree and runs the tests named in
+its row, which must fail. A row that cannot be caught because the bug does
+not change behaviour is proved equivalent instead, by the check its result
+column names: ``equiv_induct`` for a change of logic, an induction miter from
+reset for a change of reset value, and identical elaboration in the synthesis
+front end for row 23. The configurations lie in ``dv/mutants/eq``. A proof
+that cannot run or does not pass fails the target. When RTL edits move a
+line, the script uses the nearest line of the same file that holds the old
+text and reports the new number, and ``scripts/mutants.py --renumber
+--table dv/mutants/mutants.tsv`` writes the found numbers into the table.
+
 Gate-level simulation
 ---------------------
 
