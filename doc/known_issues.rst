@@ -99,8 +99,9 @@ Verification gaps
    * - Formal depth
      - Every proof of ``make formal`` closes by induction except the
        RAM-backed FIFO with the real RAM wrapper, which is bounded at depth
-       10 because its register-file tiles make each step slow. Its control
-       is proved by induction with a behavioural RAM of the same timing. The
+       14 because its register-file tiles make each step slow, and does not
+       fill the FIFO. Its control is proved by induction with a behavioural
+       RAM of the same timing. The
        COMMIT bound of 8 cycles is counted over cycles in which the table
        port is idle, and the table-port job assumes the scheduler's rule for
        leaving FREE, which the scheduler job proves. The waveform unit has no

@@ -119,7 +119,7 @@ nothing lost or duplicated, that no slot or spectrum buffer is written while
 something that reads it is in flight, that a COMMIT is answered within 8
 cycles of an idle table port, and that a RETIRED slot with no records in
 flight is FREE a cycle later. All of them close by induction except the
-RAM-backed FIFO with its real RAM wrapper, which is bounded at 10 cycles.
+RAM-backed FIFO with its real RAM wrapper, which is bounded at 14 cycles.
 ``dv/formal/README.rst`` lists the jobs, their sizes and depths. Each of
 these properties is also a concurrent assertion in its unit, so every
 simulation checks it as well.

@@ -1,7 +1,7 @@
 [tasks]
 flops_d3 prove_flops
 flops_d4 prove_flops
-ram_d4 ram_bitwuzla
+ram_tiles ram_bitwuzla
 ram_prove ram_bitwuzla
 ram_d67 ram_bitwuzla
 ram_d128 ram_bitwuzla
@@ -9,8 +9,8 @@ ram_d128 ram_bitwuzla
 [options]
 prove_flops: mode prove
 prove_flops: depth 8
-ram_d4: mode bmc
-ram_d4: depth 10
+ram_tiles: mode bmc
+ram_tiles: depth 14
 ram_prove: mode prove
 ram_prove: depth 4
 ram_d67: mode prove
@@ -25,7 +25,7 @@ ram_bitwuzla: smtbmc bitwuzla
 [script]
 flops_d3: read_slang -G WIDTH=4 -G DEPTH=3 --top fv_fifo fbk_fifo.sv fbk_ram_pkg.sv fbk_ram_2p.sv fv_fifo.sv
 flops_d4: read_slang -G WIDTH=4 -G DEPTH=4 --top fv_fifo fbk_fifo.sv fbk_ram_pkg.sv fbk_ram_2p.sv fv_fifo.sv
-ram_d4: read_slang -G WIDTH=1025 -G DEPTH=4 --top fv_fifo fbk_fifo.sv fbk_ram_pkg.sv fbk_ram_2p.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fv_fifo.sv
+ram_tiles: read_slang -G WIDTH=65 -G DEPTH=64 --top fv_fifo fbk_fifo.sv fbk_ram_pkg.sv fbk_ram_2p.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fv_fifo.sv
 ram_prove: read_slang -D FV_RAM_STUB -G WIDTH=1025 -G DEPTH=4 --top fv_fifo fbk_fifo.sv fv_ram_2p_stub.sv fv_fifo.sv
 ram_d67: read_slang -D FV_RAM_STUB -G WIDTH=64 -G DEPTH=67 --top fv_fifo fbk_fifo.sv fv_ram_2p_stub.sv fv_fifo.sv
 ram_d128: read_slang -D FV_RAM_STUB -G WIDTH=64 -G DEPTH=128 --top fv_fifo fbk_fifo.sv fv_ram_2p_stub.sv fv_fifo.sv

@@ -2,7 +2,7 @@
 
 FORMAL_DIR   ?= $(BUILD)/formal
 FORMAL_LIMIT ?= 900
-FORMAL_JOBS  := fifo:flops_d3 fifo:flops_d4 fifo:ram_d4 fifo:ram_prove fifo:ram_d67 fifo:ram_d128 \
+FORMAL_JOBS  := fifo:flops_d3 fifo:flops_d4 fifo:ram_tiles fifo:ram_prove fifo:ram_d67 fifo:ram_d128 \
                 tbl_port: sched:prove spec_buf:prove
 
 .PHONY: formal
