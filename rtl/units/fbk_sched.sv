@@ -560,12 +560,15 @@ module fbk_sched
   `FBK_COVER(CountBothC, pri_accept_i && rec_done_i && (nxt_slot_q == rec_done_slot_i))
 
   // Slot ownership and progress
-  `FBK_ASSERT(RecordSlotA, pri_accept_i |-> state_q[nxt_slot_q] == SLOT_ACTIVE ||
-                                            (swap && state_q[nxt_slot_q] == SLOT_READY))
-  `FBK_ASSERT(StartFreeSlotA, wc_start_q |-> state_q[shadow_q] == SLOT_COMPUTING && count_q[shadow_q] == '0)
+  `FBK_ASSERT(
+      RecordSlotA,
+      pri_accept_i |-> state_q[nxt_slot_q] == SLOT_ACTIVE || (swap && state_q[nxt_slot_q] == SLOT_READY))
+  `FBK_ASSERT(StartFreeSlotA,
+              wc_start_q |-> state_q[shadow_q] == SLOT_COMPUTING && count_q[shadow_q] == '0)
 
   for (genvar s = 0; s < 2; s++) begin : g_progress
-    `FBK_ASSERT(RetiredFreedA, state_q[s] == SLOT_RETIRED && count_q[s] == '0 |=> state_q[s] == SLOT_FREE)
+    `FBK_ASSERT(RetiredFreedA,
+                state_q[s] == SLOT_RETIRED && count_q[s] == '0 |=> state_q[s] == SLOT_FREE)
   end
 
 `ifdef FBK_ASSERTIONS_ON
@@ -575,6 +578,7 @@ module fbk_sched
 
   logic [3:0] commit_wait_q;
   logic wave_aborted_q;
+  logic aborted_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,7 +602,9 @@ module fbk_sched
   end
 
   `FBK_ASSERT(CommitAnsweredA, 32'(commit_wait_q) < COMMIT_BOUND)
-  `FBK_ASSERT(AbortFreesA, wc_done_i && (wave_aborted_q || wc_abort_q) |=> state_q[$past(shadow_q)] == SLOT_FREE)
+  assign aborted_end = wc_done_i && (wave_aborted_q || wc_abort_q);
+
+  `FBK_ASSERT(AbortFreesA, aborted_end |=> state_q[$past(shadow_q)] == SLOT_FREE)
 `endif
 
 endmodule

@@ -236,8 +236,8 @@ module fbk_spec_buf
 `ifdef FBK_ASSERTIONS_ON
   // Descriptors reach the multiplier in claim order
   desc_t claimed_desc_q[NUM_BUFS];
-  logic claim_count_q;
-  logic take_count_q;
+  logic  claim_count_q;
+  logic  take_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
