@@ -180,7 +180,8 @@ def proof_scripts(config, row, files):
     top = config.get("top", row["unit"])
     if method == "equiv":
         # Every signal of the same name in both copies is proved equal, by
-        # induction from equal states. The reset values are not changed here.
+        # induction from equal states. For rows that change logic, not a reset
+        # value, because the start state is not compared.
         return "yosys", "\n".join([
             read_side("gold", top, files), f"expose -evert {top}", f"rename {top} gold",
             "design -stash gold",
