@@ -102,7 +102,7 @@ Verification gaps
        14 because its register-file tiles make each step slow, and does not
        fill the FIFO. Its control is proved by induction with a behavioural
        RAM of the same timing. The
-       COMMIT bound of 8 cycles is counted over cycles in which the table
+       COMMIT bound of 10 cycles is counted over cycles in which the table
        port is idle, and the table-port job assumes the scheduler's rule for
        leaving FREE, which the scheduler job proves. The waveform unit has no
        proof job, so its rule that nothing is written to an aborted slot runs

@@ -116,7 +116,7 @@ Formal proofs
 the FIFOs, the table port, the scheduler and the spectrum buffer. The proofs
 show that records leave every FIFO and the spectrum buffer in order with
 nothing lost or duplicated, that no slot or spectrum buffer is written while
-something that reads it is in flight, that a COMMIT is answered within 8
+something that reads it is in flight, that a COMMIT is answered within 10
 cycles of an idle table port, and that a RETIRED slot with no records in
 flight is FREE a cycle later. All of them close by induction except the
 RAM-backed FIFO with its real RAM wrapper, which is bounded at 14 cycles.

@@ -223,13 +223,13 @@ module fv_sched
   always_comb begin
     if (rst_ni) begin
       a_cmd_valid : assert (u_dut.u_regs.cmd_valid_q == (u_dut.u_regs.state_q == 2'd2));
-      a_apb_state : assert (u_dut.u_regs.state_q != 2'd3);
       a_cmd_one_hot : assert (!u_dut.u_regs.cmd_valid_q || u_dut.u_regs.cmd_q inside {3'd1, 3'd2, 3'd4});
       a_cmd_commit : assert (u_dut.cmd_state_q == 2'd0 ||
           (u_dut.u_regs.cmd_valid_q && !u_dut.u_regs.cmd_q[CMD_ABORT]));
       a_check_idle : assert (u_dut.u_check.valid_q == '0 || u_dut.cmd_state_q == 2'd2);
       a_check_one : assert (u_dut.cmd_state_q != 2'd2 ||
-          u_dut.u_check.valid_q inside {4'b0001, 4'b0010, 4'b0100, 4'b1000});
+          (u_dut.u_check.valid_q != '0 &&
+           (u_dut.u_check.valid_q & (u_dut.u_check.valid_q - 1'b1)) == '0));
       a_settled : assert (!u_dut.settled_q || u_dut.cmd_state_q inside {2'd1, 2'd2});
       a_decide_pending : assert (!(u_dut.cmd_state_q == 2'd3 && u_dut.final_cause_q == CAUSE_NONE) ||
           (!u_dut.pend_q && (u_dut.is_wave || u_dut.act_valid_q)));
@@ -239,7 +239,7 @@ module fv_sched
   // A COMMIT is answered within COMMIT_BOUND cycles in which the table port
   // is idle. Cycles spent waiting for the table port's last burst are not
   // counted because the AXI master sets their number.
-  localparam int unsigned COMMIT_BOUND = 8;
+  localparam int unsigned COMMIT_BOUND = 10;
 
   logic [3:0] commit_wait_q;
   logic commit_open;

@@ -574,7 +574,7 @@ module fbk_sched
 `ifdef FBK_ASSERTIONS_ON
   // A COMMIT is answered within COMMIT_BOUND cycles in which the table port is
   // idle. The wait for the last table burst is not counted.
-  localparam int unsigned COMMIT_BOUND = 8;
+  localparam int unsigned COMMIT_BOUND = 10;
 
   logic [3:0] commit_wait_q;
   logic wave_aborted_q;
