@@ -514,16 +514,21 @@ module fbk_wave
   `FBK_ASSERT(a_result_cause,
               wc_done_o |-> wc_result_o inside {CAUSE_NONE, CAUSE_ZERO_ENERGY, CAUSE_ABORTED})
 
-  // Published values hold while a slot is in use
+  // Published values hold while a slot is in use. The check is written once per slot rather than in a
+  // generate loop because Verilator keeps a single $past register per module for a $past inside such a
+  // loop, so every slot would be compared with the last slot's history (dv/coverage/cases/past_in_generate.sv).
+`ifdef FBK_ASSERTIONS_ON
+  logic [1:0] info_in_use;
+  slot_info_t [1:0] info_now;
+
   for (genvar s = 0; s < 2; s++) begin : g_info_check
-    logic in_use;
-    slot_info_t info;
-
-    assign in_use = slot_state_i[s] inside {SLOT_READY, SLOT_ACTIVE, SLOT_RETIRED};
-    assign info   = slot_info_o[s];
-
-    `FBK_ASSERT(a_info_stable, in_use && $past(in_use) |-> $stable(info))
+    assign info_in_use[s] = slot_state_i[s] inside {SLOT_READY, SLOT_ACTIVE, SLOT_RETIRED};
+    assign info_now[s] = slot_info_o[s];
   end
+
+  `FBK_ASSERT(a_info_stable_0, info_in_use[0] && $past(info_in_use[0]) |-> $stable(info_now[0]))
+  `FBK_ASSERT(a_info_stable_1, info_in_use[1] && $past(info_in_use[1]) |-> $stable(info_now[1]))
+`endif
 
   `FBK_ASSERT_KNOWN(a_known, {wc_done_o, wf_req_o, s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o})
   `FBK_COVER(c_abort_in_frame, state_q == ST_FRAME && wc_abort_i)
