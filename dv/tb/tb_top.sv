@@ -84,6 +84,10 @@ module tb_top;
     if (test == null) test = create_feature_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("test %s, watchdog at %0d cycles", name, env.watchdog);
+    // The test's own reset must come after the reset edge at 1 ps. Verilator merges assignments of one
+    // time step, so a reset set at time zero by both blocks can leave no edge, and flops that start at
+    // random values then miss the asynchronous reset.
+    #2ps;
     test.run();
   end
 endmodule
