@@ -1,20 +1,29 @@
-# Line and branch coverage of the top-level tests, included by the top Makefile
+# Line, branch and cover-point coverage of the whole regression list, included by the top Makefile
 
 COV_DIR   ?= $(BUILD)/coverage
-COV_BIN   := $(COV_DIR)/obj/Vtb_cov
-COV_JOBS  ?= $(JOBS)
+COV_JOBS  ?= $(shell nproc)
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-             -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+             -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+             --output-groups 0 --output-split 4000 --output-split-cfuncs 1000
 
-.PHONY: coverage coverage-build
+# Evaluation code is compiled at -O1 in small files; the large constructor and initial files run
+# once and stay at -O0, because optimizing them took most of the build time.
+COV_MAKE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# The coverage build is compiled without optimization: at -O1 and -Os the largest generated
-# files took over half an hour, and the runs are short enough either way.
-coverage-build:
-	verilator $(COV_FLAGS) --top-module tb_top dv/coverage/coverage.vlt -f dv/tb/tb.f \
-	  -Mdir $(COV_DIR)/obj -j $(COV_JOBS) --build-jobs $(COV_JOBS) -o Vtb_cov -CFLAGS -O0 \
-	  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+.PHONY: coverage coverage-report coverage-cases
 
-coverage: coverage-build
-	$(PYTHON) dv/coverage/run_coverage.py --binary $(COV_BIN) --list $(REGRESS) \
-	  --exclude dv/coverage/exclusions.txt --out $(COV_DIR) --jobs $(COV_JOBS)
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --list $(REGRESS) --known $(KNOWN) \
+	  --exclude dv/coverage/exclusions.txt --overrides dv/coverage/overrides.txt \
+	  --vflags "$(COV_FLAGS)" --make-flags "$(COV_MAKE)" \
+	  --out $(COV_DIR) --jobs $(COV_JOBS) $(if $(ONLY),--only '$(ONLY)') $(if $(COV_REUSE),--reuse)
+
+# Report again from the data of the last run
+coverage-report:
+	$(PYTHON) dv/coverage/run_coverage.py --list $(REGRESS) --known $(KNOWN) \
+	  --exclude dv/coverage/exclusions.txt --overrides dv/coverage/overrides.txt \
+	  --out $(COV_DIR) --report-only $(if $(ONLY),--only '$(ONLY)')
+
+# Stand-alone cases behind two Verilator-only fixes
+coverage-cases:
+	$(MAKE) -f dv/coverage/cases/cases.mk CASE_DIR=$(COV_DIR)/cases
