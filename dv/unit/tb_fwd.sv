@@ -175,6 +175,7 @@ module tb;
   int read_gap_pct;
   longint abort_cycle;
   int reset_epoch;
+  bit start_waiting;
 
   // Traffic stops at abort_cycle for a reset in mid-record
   function automatic bit aborted();
@@ -327,9 +328,13 @@ module tb;
     end
     if (item.real_mode) check_split(item);
     record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
+    start_waiting = 1'b1;
     forever begin
       @(negedge clk);
-      if (aborted()) return;
+      if (aborted()) begin
+        start_waiting = 1'b0;
+        return;
+      end
       if (fwd_ready) break;
     end
     pending.push_back(item);
@@ -342,7 +347,9 @@ module tb;
       rd_data.q <= item.rec[brev(t, item.n)].im[15:0];
       rd_desc <= (t == 0) ? item.desc : desc_t'({$urandom, $urandom, $urandom, $urandom});
       @(posedge clk);
+      start_waiting = 1'b0;
     end
+    start_waiting = 1'b0;
     rd_valid <= 1'b0;
     rd_sof <= 1'b0;
     rd_eof <= 1'b0;
@@ -445,6 +452,10 @@ module tb;
     end
     spec_rd_en <= 1'b0;
     if (!spec_done) begin
+      // Now and then the release waits for the next record's start, so that both land in one cycle
+      if (fwd_ready && $urandom_range(0, 1) == 0) begin
+        for (int w = 0; w < 400 && !(fwd_ready && start_waiting) && !aborted(); w++) @(negedge clk);
+      end
       spec_done <= 1'b1;
       @(posedge clk);
     end

@@ -348,6 +348,12 @@ module tb;
       end
     end
 
+    // the smallest frames back to back, enough to fill the pipeline with frame headers
+    repeat (72) begin
+      item = new(NFFT_MIN_LOG2, pattern_e'($urandom_range(PAT_RANDOM, PAT_SMALL)), $urandom_range(0, 2));
+      send(item);
+    end
+
     // random schedules with stalls and bubbles
     adv_pct = 80;
     bubble_max = 40;
