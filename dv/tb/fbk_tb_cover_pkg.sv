@@ -230,7 +230,8 @@ package fbk_tb_cover_pkg;
       longint      lat;
 
       cfg = new();
-      cfg.set(8, 0, $urandom_range(32, 4), 8, 200, 0, 8'(1 << $urandom_range(NUM_CH - 1)));
+      // M = 0 and N_rec = N_fft, so that the last emitted bin is the last bin of the frame
+      cfg.set(8, 0, $urandom_range(32, 4), 0, 256, 0, 8'(1 << $urandom_range(NUM_CH - 1)));
       check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
       cfg.pri_cycles = cfg.budget();
       replica = random_replica(cfg.l_u);
@@ -249,7 +250,7 @@ package fbk_tb_cover_pkg;
 
       stim.gap_pct = 0;
       send_pri(stim.make_pri(cfg.n_rec, cfg.pri_cycles));
-      for (int offset = -10; offset <= 6; offset++)
+      for (int offset = -12; offset <= 8; offset++)
         send_pri(stim.make_pri(cfg.n_rec, cfg.n_rec - 1 + int'(lat) + offset));
       drain();
       expect_no_overrun();

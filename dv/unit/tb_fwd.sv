@@ -176,6 +176,7 @@ module tb;
   longint abort_cycle;
   int reset_epoch;
   bit start_waiting;
+  bit release_waiting;
 
   // Traffic stops at abort_cycle for a reset in mid-record
   function automatic bit aborted();
@@ -328,6 +329,10 @@ module tb;
     end
     if (item.real_mode) check_split(item);
     record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
+    // Now and then the next record waits for the multiplier side to hold its release, so that the
+    // release and this record's start can fall in one cycle
+    if ($urandom_range(0, 7) == 0)
+      for (int w = 0; w < 20000 && !release_waiting && !aborted(); w++) @(negedge clk);
     start_waiting = 1'b1;
     forever begin
       @(negedge clk);
@@ -454,7 +459,9 @@ module tb;
     if (!spec_done) begin
       // Now and then the release waits for the next record's start, so that both land in one cycle
       if (fwd_ready && $urandom_range(0, 1) == 0) begin
+        release_waiting = 1'b1;
         for (int w = 0; w < 400 && !(fwd_ready && start_waiting) && !aborted(); w++) @(negedge clk);
+        release_waiting = 1'b0;
       end
       spec_done <= 1'b1;
       @(posedge clk);
