@@ -6,6 +6,28 @@ reason. Failing runs stay in the regression list and are named in
 ``dv/tests/known_failures.txt``, so ``make test`` reports them without
 failing.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - noise_race
+     - A NOISE_LO read in the cycle its channel publishes a new estimate
+       returns the previous estimate, which the interface allows, but the
+       class model has already dropped that value from the ones it accepts
+       and reports a mismatch (seed 1: channel 4 read 2e5468b0, model
+       d07ecd8a, at cycle 441,801 under the simulator; channel 5 under
+       Verilator). The model counts an estimate as published once the
+       record's last beat has left egress with nothing else predicted, and
+       with no backpressure that beat can leave a few cycles before the
+       estimate is published. This is our reading of the model, not yet
+       confirmed by a trace. The model needs to keep the previous value as
+       a candidate until the publish is certain.
+
 Targets and limits
 ------------------
 
@@ -84,18 +106,27 @@ Verification gaps
    * - Item
      - Reason
    * - Coverage
-     - ``make coverage`` builds the testbench under Verilator and runs the
-       top-level list, but a full run takes longer than CI's budget, so it
-       is not in CI. On 13 of its 71 runs it measured 88.1% of RTL lines and
-       95.9% of branches (target 90%), with 15 of 41 cover points hit. The
-       full figure has not been measured.
+     - ``make coverage`` runs the whole list under Verilator in CI, with the
+       two mission_latency runs shortened and the float-model scoring left
+       to ``make test`` (*Flameback-DPC verification*, Coverage).
+       It measured 92.1% of RTL lines and 99.2% of branches, with 39 of
+       the 41 cover points hit, so the target fails on the two left:
+       ``c_round_up`` in the reciprocal square root and ``c_claim_on_done``
+       in the spectrum buffers (see *Flameback-DPC verification*,
+       Coverage). With 3 jobs on a shared machine the target took 35
+       minutes; its runs took 4,374 CPU seconds and its builds about 12 CPU
+       minutes, which we expect to be about 12 minutes on 8 free cores,
+       above the 10 minutes aimed at. This was not measured on 8 cores.
    * - Verilator assertion
-     - Under Verilator, ``a_info_stable`` in the waveform unit fires while
-       the slot information is steady, which a probe traced to the
-       simulator's sampling of ``$past`` and ``$stable``. With a random start,
-       mf_sizes seed 2 also shows 74 assertions at the first clock edge under
-       Verilator only. Neither occurs in the simulator that runs ``make
-       test``.
+     - Both Verilator-only faults were traced to the simulator and fixed.
+       ``a_info_stable`` fired because Verilator shares a ``$past`` register
+       between the iterations of a generate loop, so the check is now
+       written once per slot. The 74 assertions at the first edge of a
+       random start came from two reset assignments at time zero that
+       Verilator merged, so the test now starts after the reset edge. No
+       run fires an RTL assertion under Verilator except reset_ports (a
+       known failure), which fires ``AccessHeldA`` in the register block
+       after its own first failure. That firing has not been looked into.
    * - Formal depth
      - Every proof of ``make formal`` closes by induction except the
        RAM-backed FIFO with the real RAM wrapper, which is bounded at depth

@@ -46,7 +46,10 @@ Every top-level run starts the engine's flops and memories from random
 values, assertions stay on, and a cycle watchdog ends a hung run. Only the
 hardest units have their own testbenches: ``tb_fwd`` and ``tb_inv``
 (bit-exact at every size, with mixed sizes, stalls and resets) and
-``tb_rsqrt``. The testbench also builds under Verilator.
+``tb_rsqrt``. ``tb_inv`` also sends a run
+of 72 smallest frames back to back, which fills the frame-header FIFO past
+half, and ``tb_fwd`` now and then holds a buffer release for the next
+record's start, aiming at both in one cycle. The testbench also builds under Verilator.
 
 Tests
 -----
@@ -100,6 +103,16 @@ wave_gap_latency    Waveform commits at the mission's point, late in the gap
                     within PRI_CYCLES, each swap comes at the PRI start the
                     model predicts, and READY within eight PRIs of its commit
 file_case           38 cases from ``dv/tests/cases`` scored by the float model
+abort_race          ABORT swept in single cycles across the end of a waveform
+                    computation, into the post-pass and the cycle of its end
+noise_race          NOISE_LO read back to back while its channel publishes
+                    estimates, so that a capture meets a publish
+port_edges          APB setup phase in the last cycle of reset, W1C clear of
+                    FRAMING during stray beats, a table beat with a partial
+                    strobe
+count_both          A PRI start in the cycle a record of the same slot leaves
+                    egress, swept in single cycles around it
+zmf_stall           ZMF blind-range gains under 60% output backpressure
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
@@ -108,6 +121,71 @@ MF, ZMF and UMF, the tutorial's N = 500, M = 80 example at U = 1 and U = 8,
 real mode with the real and complex equivalence, and the blind-range gain
 table computed from the tutorial's gain definition. Each case directory was
 written by ``dv/pymodel/gen_cases.py`` and says so.
+
+Coverage
+--------
+
+``make coverage`` measures line, branch and cover-point coverage of the whole
+regression list under Verilator, since the simulator of ``make test`` counts
+none. It builds each testbench of the list once (``tb_top``, ``tb_fwd``,
+``tb_inv`` and ``tb_rsqrt``), runs every line of ``dv/tests/regress.txt``
+with its seeds, random start and plusargs, ``COV_JOBS`` at a time (the core
+count unless given), merges the data and writes ``build/coverage/report.txt``.
+The float-model check of the file_case runs is left to ``make test``, but
+every run must still pass, with no assertion fired. Runs listed in
+``dv/tests/known_failures.txt`` are reported as known, as in ``make test``.
+
+The target fails when any run fails or writes no data, when RTL lines or
+branches fall below 90%, when any cover point written in ``rtl/`` (every
+``FBK_COVER``) is not hit or is missing from the data, or when a section of
+the report is missing. Lines and branches are Verilator's own points, counted
+over ``rtl/`` without the RAM models and the generated twiddle table, which
+``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
+is a line of ``dv/coverage/exclusions.txt`` with its reason.
+
+Two runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
+test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
+5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
+complex paths, the latency check and the backpressure path. Each run then took
+about 140 s with 3 jobs on a shared machine, against about 6 minutes at 4
+PRIs. The evaluation code is compiled at -O1 in small files, and the
+constructor and initial code stays at -O0.
+
+Two faults that showed only under Verilator were fixed at their cause. A
+``$past`` inside a generate loop shares one sampling register between the
+loop's iterations, so ``a_info_stable`` in the waveform unit compared slot 1
+with slot 0's history. The check is now written once per slot
+(``a_info_stable_0`` and ``a_info_stable_1``). Verilator also merges the
+assignments of one time step, so when the test's own reset and the reset edge
+at 1 ps both fell at time zero, some random starts showed no reset edge and
+the synchronizer began released. The test now starts 2 ps in. Both are shown
+by stand-alone cases in ``dv/coverage/cases`` (``make coverage-cases``).
+
+The feature tests and unit testbenches alone hit 31 of the 41 cover points.
+The five tests abort_race, noise_race, port_edges, count_both and zmf_stall
+were added for the ABORT race, the noise capture race, an access right after
+reset, a W1C clear racing an event, a partial strobe, a PRI start racing a
+record's end and a gain read after a stall. The run of smallest frames in
+``tb_inv`` fills the frame-header FIFO past half.
+
+``make coverage`` measured 92.1% of RTL lines (454 of 493 points) and 99.2%
+of branches (756 of 762), with 39 of the 41 cover points hit, so the target
+still fails. Two points are not hit:
+
+* ``c_round_up`` in ``fbk_rsqrt``, where the Newton estimate is one below the
+  correctly rounded mantissa. Over the whole regression (the edge and random
+  energies of ``tb_rsqrt`` and every top-level computation) the final test
+  rounded down now and then but never up. We suspect the estimate never falls below the
+  rounded value, but that is not shown, so the point stays in the plan.
+* ``c_claim_on_done`` in ``fbk_spec_buf``, a record claiming one buffer in the
+  cycle the multiplier releases the other. ``tb_fwd`` now holds a release
+  for the next record's start now and then, which has not yet produced the
+  case. A test that times the start from the multiplier's side is still
+  needed.
+
+Runs listed as known failures (noise_race, reset_ports and swap_traffic) are
+counted in the figures.
 
 Formal proofs
 -------------

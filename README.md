@@ -63,13 +63,13 @@ make elab      # synthesis front end: no latch, loop, undriven or multiply drive
 make test      # float-model self-tests, unit and top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # deliberate test bugs, each run against its test
-make coverage  # line and branch coverage under Verilator (outside CI)
+make coverage  # line, branch and cover-point coverage of the whole list under Verilator
 make synth     # full-design synthesis at the slow corner (outside CI)
 make gls       # top-level tests on the synthesized netlist from X (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. The simulator,
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. The simulator,
 synthesis and the router are the team's own tools, named only in `tools/`.
 
 ## Measured results
@@ -88,6 +88,7 @@ place and route has been run.
 | Gain and resolution within 1% | 17.404 dB and 2.682 bins (201 m), within 6.1e-6 of equation 26 per bin | `make test`, file_case tutorial cases |
 | Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,454 cycles (real), 153,395 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
+| Coverage: 90% of RTL lines and of branches, every cover point hit | 92.1% of lines, 99.2% of branches, 39 of 41 cover points (c_round_up and c_claim_on_done not hit) | `make coverage` |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (66,663 checks, 584,454 cycles) and no_active seed 1 (1,827 checks, 85,808 cycles), 29 min 33 s for both | `make gls` |
