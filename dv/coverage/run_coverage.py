@@ -266,19 +266,21 @@ def main():
     binaries = {b: os.path.join(args.out, "obj", b, "Vcov") for b in benches}
     status = 0
     if not args.report_only:
-        # The top level takes all jobs but one, the small unit testbenches share the last one in turn
+        # The top level takes most jobs. The small unit testbenches get one job each, side by side
+        # when there are jobs enough, else one after another.
         wanted = [b for b in benches if not (args.reuse and os.access(binaries[b], os.X_OK))]
-        top = [b for b in wanted if b == "tb"]
         units = [b for b in wanted if b != "tb"]
+        lanes = min(len(units), max(1, args.jobs // 3)) if units else 0
+        groups = [units[i::lanes] for i in range(lanes)]
 
-        def build_units():
-            return [build_one(args, b, *benches[b], 1) for b in units]
+        def build_group(group):
+            return [build_one(args, b, *benches[b], 1) for b in group]
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-            futures = [pool.submit(build_units)]
-            if top:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=lanes + 1) as pool:
+            futures = [pool.submit(build_group, g) for g in groups]
+            if "tb" in wanted:
                 futures.append(pool.submit(lambda: [build_one(args, "tb", *benches["tb"],
-                                                              max(1, args.jobs - 1 if units else args.jobs))]))
+                                                              max(1, args.jobs - lanes))]))
             for future in concurrent.futures.as_completed(futures):
                 for bench, code, seconds in future.result():
                     print(f"build {bench}: exit {code} in {seconds:.0f} s", flush=True)
