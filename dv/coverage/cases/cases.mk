@@ -7,7 +7,9 @@ CASE_VLT := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 .PHONY: cases
 
+# Verilator makes only the last folder of -Mdir
 cases:
+	mkdir -p $(CASE_DIR)
 	$(CASE_VLT) --top-module tb_past_in_generate $(CASE_SRC)/past_in_generate.sv \
 	  -Mdir $(CASE_DIR)/past -o Vcase
 	-$(CASE_DIR)/past/Vcase +verilator+error+limit+100
