@@ -7,8 +7,15 @@ package fbk_pkg;
   localparam int unsigned NUM_CH = 8;
   localparam int unsigned CH_W = 3;
   localparam int unsigned NFFT_MIN_LOG2 = 8;
+`ifdef FBK_REDUCED_SIZE
+  // Shorter transforms for laying out fbk_fwd or fbk_inv alone. The shipped
+  // build never sets the define, and the other units do not build under it.
+  localparam int unsigned FWD_MAX_LOG2 = 8;
+  localparam int unsigned INV_MAX_LOG2 = 10;
+`else
   localparam int unsigned FWD_MAX_LOG2 = 12;
   localparam int unsigned INV_MAX_LOG2 = 14;
+`endif
   localparam int unsigned FWD_MAX_N = 1 << FWD_MAX_LOG2;
   localparam int unsigned INV_MAX_N = 1 << INV_MAX_LOG2;
   localparam int unsigned GAIN_MAX_N = 8192;
@@ -23,6 +30,7 @@ package fbk_pkg;
   localparam int unsigned TW_W = 20;
   localparam int unsigned TW_FRAC = 18;
   localparam int unsigned TW_QUARTER = INV_MAX_N / 4;
+  localparam int unsigned TW_TABLE_LOG2 = 14;  // generated table, any build
   localparam int unsigned MANT_W = 24;
   localparam int unsigned MANT_PEAK_LOG2 = 22;
   localparam int unsigned INV_W = 28;

@@ -15,7 +15,9 @@ module fbk_twiddle_rom
 
   `include "fbk_assert.svh"
 
-  localparam int unsigned TABLE_IDX_W = $clog2(TW_QUARTER + 1);
+  localparam int unsigned TABLE_QUARTER = 2 ** (TW_TABLE_LOG2 - 2);
+  localparam int unsigned TABLE_IDX_W = $clog2(TABLE_QUARTER + 1);
+  localparam int unsigned TABLE_STEP_LOG2 = TW_TABLE_LOG2 - INV_MAX_LOG2;
   localparam int unsigned COS_W = TW_FRAC + 1;
 
   logic [TABLE_IDX_W-1:0] offset_d;
@@ -32,8 +34,8 @@ module fbk_twiddle_rom
   tw_word_t far;
   cpx_tw_t tw_q;
 
-  assign offset_d = TABLE_IDX_W'(idx_i[INV_MAX_LOG2-3:0]);
-  assign mirror_d = TABLE_IDX_W'(TW_QUARTER) - offset_d;
+  assign offset_d = TABLE_IDX_W'(idx_i[INV_MAX_LOG2-3:0]) << TABLE_STEP_LOG2;
+  assign mirror_d = TABLE_IDX_W'(TABLE_QUARTER) - offset_d;
 
   // Table indexes
   if (IDX_REG) begin : g_idx_reg
