@@ -7,6 +7,8 @@ SYNTH_DIR     ?= $(or $(BUILD),build)/syn
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_SDC     ?= syn/constraints.sdc
 SYNTH_TCL     := tools/synth.tcl
+SYNTH_DEFINES ?=
+SYNTH_STAGES  ?=
 
 # Slow-corner RVT cells and every RAM macro of the platform
 SYNTH_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -32,7 +34,8 @@ define synth_run
 	SYNTH_TOP='$(1)' SYNTH_OUT='$(SYNTH_DIR)/$(1)' SYNTH_SOURCES='$(2)' \
 	SYNTH_SDC='$(SYNTH_SDC)' SYNTH_THREADS='$(SYNTH_THREADS)' \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_DEFINES='$(SYNTH_DEFINES)' \
+	SYNTH_STAGES='$(SYNTH_STAGES)' \
 	gatesyn $(SYNTH_TCL) > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }
 	grep -h 'FLOW-04[0-2]' $(SYNTH_DIR)/$(1)/synth.log || true

@@ -15,6 +15,17 @@ set cell_libs  [setting SYNTH_LIBS]
 set macro_libs [setting SYNTH_MACRO_LIBS]
 set sources    [setting SYNTH_SOURCES]
 
+# Optional: defines of a reduced build, and a folder for the stages that
+# guide the equivalence checker
+proc optional {name} {
+  if {[info exists ::env($name)]} {
+    return [string trim $::env($name)]
+  }
+  return ""
+}
+set defines [optional SYNTH_DEFINES]
+set stages  [optional SYNTH_STAGES]
+
 # Libraries
 # The standard cells come first because the first library sets the time
 # unit (ps); the macros' Liberty files are in ns.
@@ -69,13 +80,20 @@ foreach source $sources {
 foreach dir $include_dirs {
   read_rtl -include $dir
 }
+foreach define $defines {
+  read_rtl -define $define
+}
 read_rtl -top $top {*}$rtl_files
 
 # Reset recovery is left to layout, see the constraints.
 set time_resets 0
 read_sdc $sdc
 
-synthesize
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 report_results > $out/$top.results.rpt
