@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include tools/gls.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk

@@ -42,3 +42,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Summary of the finished layout for the report reader
+export POST_FINAL_REPORT_TCL = $(FBK_ROOT)/syn/layout_summary.tcl
