@@ -93,11 +93,14 @@ pnr-eq:
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
+	  echo "reset: {rst_ni: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(PNR_EQ)/job.yaml
+	sed -i '/^equivalence /d' $(PNR_TIMES)
 	start=$$(date +%s); \
 	cd $$(realpath $(PNR_EQ)) && eqcheck --config job.yaml > run.log 2>&1; \
 	status=$$?; echo "equivalence $$(( $$(date +%s) - start )) s, exit $$status" >> $(abspath $(PNR_TIMES)); \
