@@ -41,7 +41,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Every data pin of a RAM macro sits on one edge, hundreds of them on the
+# wide ones. With a halo of 2 um the channels between macros left them no
+# room, and the global route of the input unit did not converge.
+export MACRO_PLACE_HALO = 10 10
 
 # Summary of the finished layout for the report reader
 export POST_FINAL_REPORT_TCL = $(FBK_ROOT)/syn/layout_summary.tcl
