@@ -42,8 +42,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 # Every data pin of a RAM macro sits on one edge, hundreds of them on the
-# wide ones. With a halo of 2 um the channels between macros left them no
-# room, and the global route of the input unit did not converge.
+# wide ones. With a halo of 2 um the global route of fbk_ingress still had
+# 18,000 tracks of overflow after 20 iterations, so the halo is 10 um.
 export MACRO_PLACE_HALO = 10 10
 
 # Summary of the finished layout for the report reader

@@ -13,8 +13,6 @@ foreach clock [all_clocks] {
 }
 
 # Worst slack per corner
-# Setup is read at every corner, not only the slow one, so that a path that
-# is fast at BC but fails setup there still shows up.
 foreach corner $::env(CORNERS) {
   puts $summary [format "corner %s setup %.1f hold %.1f" $corner \
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
