@@ -96,6 +96,67 @@ Targets and limits
        PRI_CYCLES apart. This was found by reading the RTL and has not been
        seen in a run.
 
+Layout
+------
+
+These come from ``make pnr`` on an earlier state of the RTL, before the
+register stages on the RAM write paths, the registered ROM index, the APB
+decode register and the waveform start rule. The units have not been laid
+out again since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - fbk_ingress setup
+     - Setup slack at WC is −319.0 ps on the second attempt (``make pnr-unit
+       UNIT=fbk_ingress``), on the path from ``open_nrec_q`` through the
+       event logic to the output ``evt_o``. The clock reaches the launching
+       flop 600.7 ps late through a 13-level tree across a die of 32 RAM
+       macros (230,000 um²). The output budget is 1,313 ps from the ideal
+       clock (70% of the period), which leaves 712 ps for 1,031 ps of logic
+       and wire. A registered ``evt_o``, or port budgets that count the clock
+       latency of the receiving unit, are the likely fixes. The first
+       attempt, with a 2 um macro halo, still had 18,000 tracks of overflow
+       after 20 global route iterations and was stopped.
+   * - fbk_wave setup
+     - Setup slack at WC is −479.9 ps (``make pnr-unit UNIT=fbk_wave``) on
+       the path from a replica RAM's row register ``row_q`` through the read
+       mux over the slot's macros to the output ``rep_rd_data_o``. The clock
+       reaches ``row_q`` 646 ps late, which leaves 667 ps of the 1,313 ps
+       output budget for 1,147 ps of mux and wire. The first attempt, with a
+       2 um macro halo, gave −468.0 ps on the same kind of path, the best
+       figure so far. A register stage after the read mux is the likely fix.
+   * - Reduced transforms
+     - ``fbk_fwd`` and ``fbk_inv`` are laid out with ``FBK_REDUCED_SIZE``
+       (256 and 1,024 points) and still hold 78,025 and 70,739 cells, because
+       their short delay lines stay in flops at every size. Their full-size
+       builds (111,684 and 106,563 cells, 47 and 55 macros) have not been
+       laid out.
+   * - Full top
+     - ``fbk_top`` has not been laid out, so the nets between the units, the
+       reset synchronizer and the reset tree of the whole engine are not
+       timed. At unit level ``rst_ni`` has no input delay and its recovery
+       and removal checks are not timed, and the port budgets of 30% of the
+       period are assumed, not taken from the top.
+   * - Layout checks
+     - Only the router's own DRC is run. No KLayout DRC, no LVS and no
+       antenna check beyond the router's have been run on the merged GDS.
+   * - fbk_inv equivalence
+     - The proof of the routed ``fbk_inv`` (reduced size) gave no answer
+       (exit 2), so the unit fails ``make pnr-unit UNIT=fbk_inv`` although
+       its layout meets every target. With the reset held for two cycles the
+       search stopped at its budget after 1,337 s (``EQ_WALL_S=1500``), and
+       an earlier try was stopped after 958 s. Both times 1,331 registers
+       found no partner. The checker suggests letting registers that the
+       reset leaves unset take any value after it, which weakens the claim
+       and has not been tried. The other six units are proved.
+   * - Equivalence claim
+     - The proofs compare the routed netlist after a reset of two cycles
+       with the RTL after its reset, with registers free to be merged or
+       moved. They say nothing about the power-up state before the reset.
+       The RAM macros are compared at their pins only.
+
 Verification gaps
 -----------------
 

@@ -66,18 +66,23 @@ make mutants   # deliberate test bugs, each run against its test
 make coverage  # line, branch and cover-point coverage of the whole list under Verilator
 make synth     # full-design synthesis at the slow corner (outside CI)
 make gls       # top-level tests on the synthesized netlist from X (outside CI)
+make pnr       # layout of each unit at two corners, routed-netlist equivalence (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. The simulator,
-synthesis and the router are the team's own tools, named only in `tools/`.
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
+The simulator, synthesis, the router and the equivalence checker are the
+team's own tools, named only in `tools/`. `make pnr-unit UNIT=fbk_egress` lays
+out one unit, and [syn/README.rst](syn/README.rst) lists the units and their
+sizes.
 
 ## Measured results
 
 All figures come from the targets named beside them, run on this tree with
 the simulator at 533 MHz clock cycles. The synthesis figures are the
-synthesis tool's own estimate of the layout at the slow ASAP7 corner; no
-place and route has been run.
+synthesis tool's own estimate of the layout at the slow ASAP7 corner. The
+routed figures are per unit, in the table after this one, because the full
+top has not been laid out.
 
 | Target (requirements) | Measured | Where |
 | --- | --- | --- |
@@ -90,9 +95,39 @@ place and route has been run.
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 92.1% of lines, 99.2% of branches, 39 of 41 cover points (c_round_up and c_claim_on_done not hit) | `make coverage` |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met in 5 of 7 units, fbk_ingress −319.0 ps and fbk_wave −479.9 ps setup at WC (table below, on the RTL before the last timing changes) | `make pnr` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (66,663 checks, 584,454 cycles) and no_active seed 1 (1,827 checks, 85,808 cycles), 29 min 33 s for both | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | failed: m_axis_tlast_o X whenever m_axis_tvalid_o is low, the other eight known throughout, the same on the RTL (`make gls-rtl`) | `make gls` |
+
+### Layout of the units
+
+Each row comes from `make pnr-unit UNIT=<unit>` (also run by `make pnr`):
+the routed layout at the slow (WC) and fast (BC) ASAP7 corners with a
+1,876 ps clock, and the proof that the routed netlist equals the RTL. The
+target is every net routed, no router DRC violation and no negative setup or
+hold slack at either corner. Slack is setup / hold in ps, area is that of
+the standard cells and of the RAM macros in um², and time is synthesis plus
+layout in seconds. `fbk_fwd` and `fbk_inv` are laid out at a reduced size
+(256 and 1,024 points, see [syn/README.rst](syn/README.rst)). The runs were made on
+the RTL before its last timing changes (register stages on the RAM write paths,
+registered ROM index and APB decode) and the waveform start rule, and have not
+been repeated since.
+
+| Unit | WC slack | BC slack | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fbk_sched | 448.9 / 30.4 | 914.6 / 20.6 | 9,681 | 0 | 1,480 | 10,187 of 10,187, 0 | 3 + 82 | proved, 9 s | pass |
+| fbk_ingress | −319.0 / 46.0 | 351.4 / 36.3 | 30,217 | 32 | 3,505 + 89,376 | 38,840 of 38,840, 0 | 6 + 758 | proved, 8 s | setup miss at WC |
+| fbk_egress | 178.4 / 62.3 | 477.2 / 12.3 | 14,264 | 2 | 1,936 + 562 | 15,676 of 15,676, 0 | 4 + 173 | proved, 26 s | pass |
+| fbk_wave | −479.9 / 49.0 | 334.4 / 20.4 | 48,504 | 196 | 5,538 + 114,671 | 57,480 of 57,480, 0 | 8 + 389 | proved, 19 s | setup miss at WC |
+| fbk_specmul | 83.4 / 32.2 | 587.7 / 25.2 | 29,165 | 0 | 3,925 | 32,998 of 32,998, 0 | 16 + 225 | proved, 40 s | pass |
+| fbk_inv (reduced) | 96.4 / 65.3 | 902.1 / 11.6 | 78,678 | 12 | 10,878 + 2,727 | 85,658 of 85,658, 0 | 12 + 209 | no answer after 1,337 s | layout pass, equivalence not proved |
+| fbk_fwd (reduced) | 63.8 / 44.2 | 760.1 / 12.8 | 85,182 | 10 | 12,256 + 1,840 | 92,234 of 92,234, 0 | 23 + 347 | proved, 57 s | pass |
+
+Both timing misses are paths from a register to an output port, where the
+clock reaches the launching flop over 600 ps late through the tree of a
+large macro die. They and the open proof of fbk_inv are described in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 The RTL is about 9,100 lines (the generated twiddle table aside), the
 testbench, class model and unit testbenches about 6,800 lines.
