@@ -174,8 +174,10 @@ Bit  Name            Set when
 10   NOISE_READY     A record published its noise estimate
 ===  ==============  ===========================================================
 
-A bit is set by its event, cleared by writing one, and an event in the same
-cycle as the clear wins. ``irq_o = |(IRQ_STATUS & IRQ_ENABLE)``.
+A bit is set at the end of the cycle of its event, so IRQ_STATUS and
+``irq_o`` show it from the next cycle. It is cleared by writing one, and an
+event in the same cycle as the clear wins. ``irq_o = |(IRQ_STATUS &
+IRQ_ENABLE)``, with no further delay.
 
 Commands
 ~~~~~~~~

@@ -387,9 +387,14 @@ Noise estimator
 For every record, egress sums ``I² + Q²`` of the emitted output words (after
 saturation) whose bin index i lies in the record's noise gate,
 gate_start <= i < gate_start + gate_len, and counts them. The sum is exact in
-78 bits, enough for 16,384 bins at full scale. When the record's last bin has
-entered the output FIFO, the sum and count are published in the channel's noise registers and
-NOISE_READY is raised. A record whose gate holds no emitted bin publishes a
+78 bits, enough for 16,384 bins at full scale. Once the record's last bin has
+passed the estimator, the sum and count are published in the channel's noise
+registers and NOISE_READY is raised. The estimator sits beside the output
+FIFO, so without backpressure the publish comes a few cycles after the
+record's last beat has left (3 cycles in noise_race), and NOISE_READY marks
+the exact cycle. Egress takes at most one bin per cycle, so a record
+publishes no sooner after the record before it than its own number of
+emitted bins. A record whose gate holds no emitted bin publishes a
 sum and count of zero. Bins leave in increasing i, TLAST marks the last bin of a
 record, and records leave in acceptance order, by PRI and then by channel.
 
