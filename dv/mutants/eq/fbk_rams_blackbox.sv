@@ -1,8 +1,9 @@
 // RAM wrappers as black boxes for equivalence checks: their ports only
 module fbk_ram_1p #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned GROUP_ROWS = 0,
+    localparam int unsigned ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              en_i,
