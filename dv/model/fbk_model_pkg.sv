@@ -546,6 +546,7 @@ package fbk_model_pkg;
     int  sat_all;
     bit  short_pri;
     bit  dropped;
+    longint close_cycle;
     int  record_end[$];   // cumulative beat count at the end of each record
     int  record_chan[$];
     wide_t record_noise[$];
@@ -560,10 +561,14 @@ package fbk_model_pkg;
   // a transition. Values that depend on that timing, or on points the interface leaves open, are
   // returned with pred_valid low and checked here against every allowed value.
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
-  // A record's noise estimate counts as published once a later record has left egress, or
-  // once expected[] is empty. A test that reads the noise registers or NOISE_READY exactly
-  // must therefore drain the output and wait a few cycles first. Before that, each read is
-  // checked against every value it may hold.
+  // Noise publishes are tracked from reset through irq_o. While NOISE_READY is enabled and clear,
+  // and every other enabled cause is known to be low, irq_o rises in the cycle after a publish, so
+  // the model learns each publish cycle and checks NOISE_LO reads exactly. Tracking is lost for
+  // good once a record could have published in a cycle irq_o could not show, and from then on a
+  // record's estimate counts as published once a later record has left egress, or once expected[]
+  // is empty. A test that reads the noise registers without tracking must therefore drain the
+  // output and wait a few cycles first. Before that, each read is checked against every value it
+  // may hold.
   class fbk_model;
     // The interface leaves open how many cycles after a PRI start STATUS shows its swap, and a read
     // that completes in the cycle irq_o shows SHADOW_READY can still show the slot COMPUTING. Reads
@@ -633,6 +638,16 @@ package fbk_model_pkg;
     int        noise_cap_count[NUM_CH][$];
     int        noise_applied;
     int        noise_clear_upto;
+
+    // Publishes seen on irq_o: the cycle of the last one, each channel's value before its last one
+    // and the cycle from which the new value is held, and how many NOISE_LO reads met a publish
+    bit        noise_tracked;
+    bit        noise_seen_any;
+    longint    noise_last_publish;
+    wide_t     noise_prev_sum[NUM_CH];
+    int        noise_prev_count[NUM_CH];
+    longint    noise_held_from[NUM_CH];
+    int        noise_meets;
 
     // Ingress
     bit        pri_open;
@@ -716,9 +731,15 @@ package fbk_model_pkg;
         noise_cap_sum[c].push_back(0);
         noise_cap_count[c].delete();
         noise_cap_count[c].push_back(0);
+        noise_prev_sum[c] = 0;
+        noise_prev_count[c] = 0;
+        noise_held_from[c] = cycles;
       end
       noise_applied = 0;
       noise_clear_upto = 0;
+      noise_tracked = 1'b1;
+      noise_seen_any = 1'b0;
+      noise_last_publish = cycles;
       pri_open = 1'b0;
       pri_accepted = 1'b0;
       pri_beats = 0;
@@ -814,6 +835,7 @@ package fbk_model_pkg;
     function void noise_update();
       longint popped, base;
       int ended, ordinal;
+      if (noise_tracked) return;
       popped = beats_popped();
       ended = 0;
       base = 0;
@@ -841,11 +863,95 @@ package fbk_model_pkg;
       noise_applied = ended;
     endfunction
 
+    // Record in output order, dropped PRIs left out, as its PRI's index and its index in that PRI
+    function bit record_at(int ordinal, output int p, output int r);
+      int n;
+      n = 0;
+      foreach (pris[i]) begin
+        if (pris[i].dropped) continue;
+        if (ordinal < n + pris[i].records) begin
+          p = i;
+          r = ordinal - n;
+          return 1'b1;
+        end
+        n += pris[i].records;
+      end
+      return 1'b0;
+    endfunction
+
+    // Earliest cycle in which the next record can publish: after the cycle its PRI closed, and at
+    // least as many cycles after the last publish as the record has bins, because its bins enter the
+    // output FIFO one per cycle after those of the record before. Returns 0 while no record waits.
+    function bit noise_earliest(output longint earliest);
+      int p, r, length;
+      if (!record_at(noise_applied, p, r)) return 1'b0;
+      earliest = pris[p].close_cycle + 1;
+      length = pris[p].record_end[r] - ((r == 0) ? 0 : pris[p].record_end[r-1]);
+      if (noise_seen_any && noise_last_publish + length > earliest) earliest = noise_last_publish + length;
+      return 1'b1;
+    endfunction
+
+    // irq_o shows a publish in the cycle after it: NOISE_READY is enabled and clear, and every other
+    // enabled cause is known to be low
+    function bit noise_watch();
+      bit [IRQ_W-1:0] others;
+      if (!irq_enable[IRQ_NOISE_READY] || irq_val[IRQ_NOISE_READY] || irq_unknown[IRQ_NOISE_READY]) return 1'b0;
+      others = irq_enable;
+      others[IRQ_NOISE_READY] = 1'b0;
+      if (others == 0) return 1'b1;
+      return ((irq_val | irq_timing_base()) & others) == 0;
+    endfunction
+
+    // Publishes of the last cycle, from irq_o sampled in this one
+    function void noise_track(bit irq);
+      longint earliest;
+      int p, r, c;
+      if (!noise_tracked) return;
+      if (!noise_watch()) begin
+        if (noise_earliest(earliest) && cycles - 1 >= earliest) noise_tracked = 1'b0;
+        return;
+      end
+      if (!irq) return;
+
+      if (!record_at(noise_applied, p, r)) begin
+        $error("model: irq_o shows NOISE_READY with no record left to publish");
+        noise_tracked = 1'b0;
+        return;
+      end
+      void'(noise_earliest(earliest));
+      if (cycles - 1 < earliest)
+        $error("model: record of PRI %0d published in cycle %0d, before cycle %0d (its PRI's end, or one cycle per bin after the last publish)",
+               pris[p].seq, cycles - 1, earliest);
+      c = pris[p].record_chan[r];
+      noise_prev_sum[c] = noise_sum[c];
+      noise_prev_count[c] = noise_count[c];
+      noise_sum[c] = pris[p].record_noise[r];
+      noise_count[c] = pris[p].record_noise_count[r];
+      noise_held_from[c] = cycles;
+      noise_last_publish = cycles - 1;
+      noise_seen_any = 1'b1;
+      noise_applied++;
+      irq_val[IRQ_NOISE_READY] = 1'b1;
+    endfunction
+
     // Values the channel's noise registers may hold now, the surely published one first
     function void noise_candidates(int c, ref wide_t sums[$], ref int counts[$]);
       int ordinal;
       sums.delete();
       counts.delete();
+
+      // A read is sampled in the cycle after its first access cycle, which gets the value held at its start
+      if (noise_tracked) begin
+        if (noise_held_from[c] <= cycles - 1) begin
+          sums.push_back(noise_sum[c]);
+          counts.push_back(noise_count[c]);
+        end else begin
+          sums.push_back(noise_prev_sum[c]);
+          counts.push_back(noise_prev_count[c]);
+        end
+        return;
+      end
+
       sums.push_back(noise_sum[c]);
       counts.push_back(noise_count[c]);
       ordinal = 0;
@@ -872,6 +978,7 @@ package fbk_model_pkg;
 
       // NOISE_LO picks among the candidates and captures the other words
       if (word == 0) begin
+        if (noise_tracked && noise_seen_any && noise_held_from[c] == cycles) noise_meets++;
         noise_candidates(c, sums, counts);
         noise_cap_sum[c].delete();
         noise_cap_count[c].delete();
@@ -930,6 +1037,7 @@ package fbk_model_pkg;
           // The drop happened at the PRI start, long before this call, so the interrupt bits
           // it touched are left open until the next IRQ_STATUS read.
           pris[i].dropped = 1'b1;
+          noise_tracked = 1'b0;
           overrun_known++;
           irq_unknown[IRQ_DROP_OVERRUN] = 1'b1;
           if (pris[i].short_pri) begin
@@ -1214,6 +1322,10 @@ package fbk_model_pkg;
     function void irq_sample(bit irq);
       bit [IRQ_W-1:0] mask;
       int s;
+      noise_track(irq);
+      if (noise_tracked && irq_enable == IRQ_W'(1 << IRQ_NOISE_READY) && irq_val[IRQ_NOISE_READY] &&
+          !irq_unknown[IRQ_NOISE_READY] && !irq)
+        $error("model: irq_o low with NOISE_READY set and enabled alone");
       if (ready_watch(s)) begin
         if (irq) begin
           computation_ended(s, SLOT_READY);
@@ -1279,11 +1391,22 @@ package fbk_model_pkg;
         REG_CMD: v = '0;
         REG_STATUS: valid = status_read(rdata, v);
         REG_IRQ_STATUS: begin
+          bit [IRQ_W-1:0] fresh;
+          bit noise_bit;
           mask = irq_timing_mask();
+
+          // While tracked, NOISE_READY is known except in the cycle irq_o first shows a publish, as the
+          // interface does not say which cycle an IRQ_STATUS read samples
+          fresh = '0;
+          noise_bit = irq_val[IRQ_NOISE_READY];
+          if (noise_tracked) begin
+            fresh[IRQ_NOISE_READY] = noise_seen_any && noise_last_publish == cycles - 1;
+            mask[IRQ_NOISE_READY] = fresh[IRQ_NOISE_READY];
+          end
           v[IRQ_W-1:0] = irq_val;
           if (mask != 0) begin
             valid = 1'b0;
-            if ((irq_val & ~rdata[IRQ_W-1:0] & ~irq_unknown) != 0)
+            if ((irq_val & ~rdata[IRQ_W-1:0] & ~irq_unknown & ~fresh) != 0)
               $error("model: IRQ_STATUS bits %b cleared without a write", irq_val & ~rdata[IRQ_W-1:0]);
             if (((rdata[IRQ_W-1:0] ^ irq_val) & ~mask) != 0)
               $error("model: IRQ_STATUS %h, expected %h outside bits %b", rdata[IRQ_W-1:0], irq_val, mask);
@@ -1291,6 +1414,7 @@ package fbk_model_pkg;
             if (mask[IRQ_COMMIT_REFUSE] && rdata[IRQ_COMMIT_REFUSE] && !irq_val[IRQ_COMMIT_REFUSE]) refuse_irq_taken = 1'b1;
             irq_val = (irq_val & ~mask) | (rdata[IRQ_W-1:0] & mask);
             irq_unknown = '0;
+            if (noise_tracked) irq_val[IRQ_NOISE_READY] = noise_bit;
           end
         end
         REG_IRQ_ENABLE: v[IRQ_W-1:0] = irq_enable;
@@ -1563,6 +1687,7 @@ package fbk_model_pkg;
       kept = (pri_beats < nrec) ? pri_beats : nrec;
       info = new();
       info.seq = pri_cur_seq;
+      info.close_cycle = cycles;
       info.short_pri = kept < nrec;
       if (info.short_pri) begin
         cnt_short++;

@@ -106,11 +106,15 @@ package fbk_tb_cover_pkg;
       end
       info($sformatf("noise_race: channel %0d, %s", chan, cfg.sprint()));
 
+      // NOISE_READY alone on irq_o gives the model each publish cycle. We clear it as soon as irq_o
+      // shows it, so that the next publish shows too.
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_NOISE_READY);
       reading = 1;
       fork
         while (reading) begin
           env.apb_drv.max_idle = $urandom_range(2);
-          read(REG_NOISE_BASE + 16 * chan, word);
+          if (env.irq_last) write(REG_IRQ_STATUS, 32'd1 << IRQ_NOISE_READY);
+          else read(REG_NOISE_BASE + 16 * chan, word);
         end
       join_none
       send_pris(cfg, 24, cfg.pri_cycles);
@@ -119,6 +123,11 @@ package fbk_tb_cover_pkg;
       wait_cycles(20);
       env.apb_drv.max_idle = 2;
       for (int w = 0; w < 4; w++) read(REG_NOISE_BASE + 16 * chan + 4 * w, word);
+      check(env.model.noise_tracked && env.model.noise_applied == env.model.records_pushed(),
+            $sformatf("irq_o showed every publish (%0d of %0d records)", env.model.noise_applied,
+                      env.model.records_pushed()));
+      check(env.model.noise_meets > 0, $sformatf("%0d NOISE_LO reads met a publish of their channel",
+                                                 env.model.noise_meets));
       expect_no_overrun();
     endtask
   endclass
