@@ -9,24 +9,7 @@ failing.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Item
-     - Reason
-   * - noise_race
-     - A NOISE_LO read in the cycle its channel publishes a new estimate
-       returns the previous estimate, which the interface allows, but the
-       class model has already dropped that value from the ones it accepts
-       and reports a mismatch (seed 1: channel 4 read 2e5468b0, model
-       d07ecd8a, at cycle 441,801 under the simulator; channel 5 under
-       Verilator). The model counts an estimate as published once the
-       record's last beat has left egress with nothing else predicted, and
-       with no backpressure that beat can leave a few cycles before the
-       estimate is published. This is our reading of the model, not yet
-       confirmed by a trace. The model needs to keep the previous value as
-       a candidate until the publish is certain.
+No run is listed in ``dv/tests/known_failures.txt`` at present.
 
 Targets and limits
 ------------------
@@ -216,6 +199,20 @@ Verification gaps
        that have no reset at zero, and its induction step covers every state
        in which the copies agree. The other 26 rows are caught by their
        tests (``make mutants``: 30 passed, 0 failed).
+   * - Noise publish in the model
+     - The model times noise publishes from ``irq_o`` only while no record
+       can publish in a cycle that ``irq_o`` cannot show, between a
+       NOISE_READY rise and its clear. For that it assumes that a record
+       publishes no sooner after the record before it than it has bins. The
+       interface states neither that rule nor, in so many words, that
+       ``irq_o`` shows an interrupt event from the next cycle. noise_race
+       clears NOISE_READY within a few cycles of each rise, far inside the
+       196 bins of its records. An overrun drop is learnt late, so a test
+       that relies on the timing must not overrun. Without that timing the
+       model counts an estimate as published once its record's last beat has
+       left and the output is empty, which is early: in a run of noise_race
+       (seed 1, ``make test-sim``) with a temporary print, each estimate was
+       published three cycles after its record's last beat left.
    * - Swap timing in the model
      - With SHADOW_READY as the only enabled cause, the model swaps at the
        first PRI whose TUSER beat comes in or after the cycle in which

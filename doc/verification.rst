@@ -28,6 +28,25 @@ from before a PRI start for four cycles after its TUSER beat, and the
 COMPUTING state in the cycle ``irq_o`` rises, because the interface does not
 fix those latencies.
 
+The publish of a noise estimate is timed the same way. An interrupt event
+sets its bit at the end of its cycle, so ``irq_o`` shows a publish in the
+next cycle, the first whose start holds the new estimate. While NOISE_READY
+is enabled and clear, and every other enabled cause is predicted low, the
+model takes the next record in output order as published in the cycle before
+``irq_o`` rises. It then checks every NOISE_LO read exactly against the
+estimate held at the start of the read's first access cycle, the cycle
+before PREADY. noise_race runs this way and clears NOISE_READY as soon as
+``irq_o`` shows it. Between a rise and its clear ``irq_o`` cannot show a
+publish, so the model stays exact only while no record can publish in such a
+cycle. A record cannot publish before its PRI has closed, and we take it that
+it publishes no sooner after the record before it than it has bins, because
+egress takes one bin per cycle. Once a record could have published unseen, or
+a PRI was dropped for lack of a record bank, the model falls back until the
+next reset. An estimate then counts as published once a later record has
+left egress or the output has drained, and each read before that is checked
+against every value it may hold. Tests that read the noise registers without
+NOISE_READY enabled therefore drain the output and wait 20 cycles first.
+
 ``dv/pymodel/fbk_float.py`` implements equations 19 to 22 of the tutorial
 (explicit circulant matrices at small sizes, the fast form elsewhere), the
 Appendix B conversion, the gain and resolution of equations 29 and 30, and
@@ -106,7 +125,8 @@ file_case           38 cases from ``dv/tests/cases`` scored by the float model
 abort_race          ABORT swept in single cycles across the end of a waveform
                     computation, into the post-pass and the cycle of its end
 noise_race          NOISE_LO read back to back while its channel publishes
-                    estimates, so that a capture meets a publish
+                    estimates, so that a capture meets a publish, with
+                    NOISE_READY alone on ``irq_o`` timing each publish
 port_edges          APB setup phase in the last cycle of reset, W1C clear of
                     FRAMING during stray beats, a table beat with a partial
                     strobe
