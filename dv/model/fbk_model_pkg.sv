@@ -563,10 +563,10 @@ package fbk_model_pkg;
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
   // Noise publishes are tracked from reset through irq_o. While NOISE_READY is enabled and clear,
   // and every other enabled cause is known to be low, irq_o rises in the cycle after a publish, so
-  // the model learns each publish cycle and checks NOISE_LO reads exactly. Tracking is lost for
-  // good once a record could have published in a cycle irq_o could not show, and from then on a
-  // record's estimate counts as published once a later record has left egress, or once expected[]
-  // is empty. A test that reads the noise registers without tracking must therefore drain the
+  // the model learns each publish cycle and checks NOISE_LO reads exactly. Tracking is lost until
+  // the next reset once a record could have published in a cycle irq_o could not show, or a PRI
+  // was dropped for lack of a record bank. From then on a record's estimate counts as published
+  // once a later record has left egress, or once expected[] is empty. A test that reads the noise registers without tracking must therefore drain the
   // output and wait a few cycles first. Before that, each read is checked against every value it
   // may hold.
   class fbk_model;
