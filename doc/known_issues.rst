@@ -223,7 +223,8 @@ Verification gaps
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist, without delays and from X only. The netlist
-       is too slow for the whole list (the two runs took 29.5 minutes), so real mode, UMF, ZMF, resets in traffic and the file cases
+       is too slow for the whole list (the two runs took 40 minutes), so
+       real mode, UMF, ZMF, resets in traffic and the file cases
        have not been run on a netlist. No routed netlist and no SDF timing
        has been simulated.
 

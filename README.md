@@ -97,8 +97,8 @@ top has not been laid out.
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met in 5 of 7 units, fbk_ingress −319.0 ps and fbk_wave −479.9 ps setup at WC (table below, on the RTL before the last timing changes) | `make pnr` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
-| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (66,663 checks, 584,454 cycles) and no_active seed 1 (1,827 checks, 85,808 cycles), 29 min 33 s for both | `make gls` |
-| Control outputs never X or Z from the first clock edge after reset assertion | failed: m_axis_tlast_o X whenever m_axis_tvalid_o is low, the other eight known throughout, the same on the RTL (`make gls-rtl`) | `make gls` |
+| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (95,581 checks, 1,074,552 cycles) and no_active seed 1 (2,314 checks, 119,763 cycles), 40 min for both on a loaded machine | `make gls` |
+| Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,388,626 clock edges of both runs | `make gls` |
 
 ### Layout of the units
 
