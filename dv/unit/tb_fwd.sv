@@ -172,11 +172,12 @@ module tb;
   int records_sent;
   int records_checked;
   int take_delay_max;
+  int claims_on_release;
   int read_gap_pct;
   longint abort_cycle;
   int reset_epoch;
-  bit start_waiting;
   bit release_waiting;
+  bit hold_release;
 
   // Traffic stops at abort_cycle for a reset in mid-record
   function automatic bit aborted();
@@ -329,17 +330,13 @@ module tb;
     end
     if (item.real_mode) check_split(item);
     record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
-    // Now and then the next record waits for the multiplier side to hold its release, so that the
-    // release and this record's start can fall in one cycle
-    if ($urandom_range(0, 7) == 0)
+    // Now and then, and always under hold_release, the next record waits for the multiplier side
+    // to hold its release, so that the release and this record's start fall in one cycle
+    if (hold_release || $urandom_range(0, 7) == 0)
       for (int w = 0; w < 20000 && !release_waiting && !aborted(); w++) @(negedge clk);
-    start_waiting = 1'b1;
     forever begin
       @(negedge clk);
-      if (aborted()) begin
-        start_waiting = 1'b0;
-        return;
-      end
+      if (aborted()) return;
       if (fwd_ready) break;
     end
     pending.push_back(item);
@@ -352,9 +349,7 @@ module tb;
       rd_data.q <= item.rec[brev(t, item.n)].im[15:0];
       rd_desc <= (t == 0) ? item.desc : desc_t'({$urandom, $urandom, $urandom, $urandom});
       @(posedge clk);
-      start_waiting = 1'b0;
     end
-    start_waiting = 1'b0;
     rd_valid <= 1'b0;
     rd_sof <= 1'b0;
     rd_eof <= 1'b0;
@@ -420,7 +415,7 @@ module tb;
       end
       spec_rd_en <= en;
       spec_rd_addr <= addr[FWD_MAX_LOG2-1:0];
-      spec_done <= en && addr_q.size() == 0 && $urandom_range(0, 1);
+      spec_done <= en && addr_q.size() == 0 && !hold_release && $urandom_range(0, 1);
       @(negedge clk);
       if (aborted() || epoch != reset_epoch) begin
         spec_rd_en <= 1'b0;
@@ -457,11 +452,19 @@ module tb;
     end
     spec_rd_en <= 1'b0;
     if (!spec_done) begin
-      // Now and then the release waits for the next record's start, so that both land in one cycle
-      if (fwd_ready && $urandom_range(0, 1) == 0) begin
+      // Now and then the release waits for the next record's first word and goes out with it, so
+      // that the claim and the release fall in one cycle. The wait is on the word itself, which
+      // the producer drives after the negedge, to avoid a race between the two processes.
+      if (fwd_ready && (hold_release || $urandom_range(0, 1) == 0)) begin
+        @(negedge clk);
         release_waiting = 1'b1;
-        for (int w = 0; w < 400 && !(fwd_ready && start_waiting) && !aborted(); w++) @(negedge clk);
+        fork
+          wait (rd_valid === 1'b1 && rd_sof === 1'b1);
+          repeat (400) @(negedge clk);
+        join_any
+        disable fork;
         release_waiting = 1'b0;
+        if (rd_valid === 1'b1 && rd_sof === 1'b1) claims_on_release++;
       end
       spec_done <= 1'b1;
       @(posedge clk);
@@ -557,6 +560,8 @@ module tb;
     records_checked = 0;
     take_delay_max = 20;
     read_gap_pct = 10;
+    claims_on_release = 0;
+    hold_release = 1'b0;
     abort_cycle = CYCLE_LIMIT;
     reset_epoch = 0;
     rd_valid = 1'b0;
@@ -687,6 +692,28 @@ module tb;
       send(item);
     end
     wait_drained();
+
+    // a claim in the cycle that releases the other buffer, every size in both modes
+    fill_folds(0);
+    take_delay_max = 20;
+    read_gap_pct = 10;
+    for (int n = NFFT_MIN_LOG2; n <= FWD_MAX_LOG2; n++) begin
+      for (int r = 0; r < 2; r++) begin
+        hold_release = 1'b0;
+        item = new(n, PAT_RANDOM, r);
+        send(item);
+        hold_release = 1'b1;
+        item = new(n, PAT_RANDOM, $urandom_range(0, 1));
+        send(item);
+        hold_release = 1'b0;
+        wait_drained();
+      end
+    end
+    if (claims_on_release < 2 * (FWD_MAX_LOG2 - NFFT_MIN_LOG2 + 1)) begin
+      failed++;
+      $error("a record claimed a buffer in its release cycle %0d times, expected at least %0d", claims_on_release,
+             2 * (FWD_MAX_LOG2 - NFFT_MIN_LOG2 + 1));
+    end
 
     // resets in mid-traffic
     take_delay_max = 200;
