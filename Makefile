@@ -16,7 +16,7 @@ MODELS  := rtl/models/models.f
 REGRESS := dv/tests/regress.txt
 KNOWN   := dv/tests/known_failures.txt
 
-.PHONY: all lint test test-sim test-py elab mutants clean
+.PHONY: all lint test test-sim test-py rsqrt-sweep elab mutants clean
 
 .DEFAULT_GOAL := all
 
@@ -36,6 +36,12 @@ test-sim:
 	$(PYTHON) dv/run_tests.py --list $(REGRESS) --known $(KNOWN) \
 	  --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) --top-opt=$(SIM_TOP_OPT) \
 	  --cache-opt=$(SIM_CACHE_OPT) --random-start="$(SIM_RANDOM_START)" --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+# Every scaled energy of the reciprocal square root, a long run outside the regression
+rsqrt-sweep:
+	$(PYTHON) dv/run_tests.py --list dv/tests/sweep.txt \
+	  --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) --top-opt=$(SIM_TOP_OPT) \
+	  --cache-opt=$(SIM_CACHE_OPT) --out $(BUILD)/sweep --jobs $(JOBS) --timeout 3600
 
 test-py:
 	$(PYTHON) -m pytest -q dv/pymodel

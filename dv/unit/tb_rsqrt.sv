@@ -5,6 +5,8 @@ module tb;
 
   localparam int RANDOM_CASES = 4000;
   localparam int OP_TIMEOUT = 5000;
+  localparam int SWEEP_LOW = 1 << 22;
+  localparam int SWEEP_HIGH = 1 << 24;
 
   logic                clk;
   logic                rst_n;
@@ -19,6 +21,7 @@ module tb;
   int passed;
   int failed;
   longint cycle;
+  longint cycle_limit;
 
   fbk_rsqrt dut (
     .clk_i    (clk),
@@ -40,6 +43,14 @@ module tb;
   // done is a single pulse per start
   int done_count;
   always @(posedge clk) if (rst_n && done) done_count <= done_count + 1;
+
+  // Rounding steps taken in the final test, read from the design for the sweep's count
+  longint round_ups;
+  longint round_downs;
+  always @(posedge clk) begin
+    if (rst_n && dut.state_q.name() == "ST_TEST" && dut.bound_pass && !dut.cand_lo_q) round_ups <= round_ups + 1;
+    if (rst_n && dut.state_q.name() == "ST_TEST" && !dut.bound_pass && dut.cand_lo_q) round_downs <= round_downs + 1;
+  end
 
   task automatic run_case(longint e, int u, bit at_once = 1'b0);
     int gm, eg, waited, pulses;
@@ -99,8 +110,52 @@ module tb;
     return e;
   endfunction
 
+  // One computation per value of the scaled energy X = x / 2^24 in (1/4, 1], with the
+  // smallest energy of that X. The Newton steps see only X, and a larger energy of the same X
+  // only makes the round-up test harder, so these cases bound every energy.
+  task automatic sweep(int first, int last);
+    int gm, eg, waited;
+    longint e;
+    for (int x = first; x <= last; x++) begin
+      e = (x == SWEEP_LOW) ? (longint'(1) <<< 42) + 1 : longint'(x) <<< 20;
+      rsqrt(e, 0, gm, eg);
+      start <= 1'b1;
+      energy <= e[ENERGY_W-1:0];
+      u_log2 <= 2'd0;
+      @(posedge clk);
+      start <= 1'b0;
+      waited = 0;
+      while (!done) begin
+        @(posedge clk);
+        waited++;
+        if (waited > OP_TIMEOUT) begin
+          $error("watchdog: no done within %0d cycles for E=%0d", OP_TIMEOUT, e);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
+      end
+      if (g_mant !== gm[GM_W-1:0] || g_exp !== exp_t'(eg)) begin
+        failed++;
+        if (failed < 10) $error("E=%0d U=1: expected gm=%0d eg=%0d, seen gm=%0d eg=%0d", e, gm, eg, g_mant, g_exp);
+      end else begin
+        passed++;
+      end
+    end
+    @(posedge clk);
+    $display("sweep of X from %0d to %0d: %0d round-ups, %0d round-downs", first, last, round_ups, round_downs);
+    if (round_ups != 0) begin
+      failed++;
+      $error("the final test rounded up %0d times", round_ups);
+    end
+  endtask
+
   initial begin
     longint top;
+    string test;
+    int first, last;
+    cycle_limit = 64'd50_000_000;
+    round_ups = 0;
+    round_downs = 0;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -112,6 +167,16 @@ module tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if (!$value$plusargs("TEST=%s", test)) test = "rsqrt";
+    if (test == "sweep") begin
+      if (!$value$plusargs("FIRST=%d", first)) first = SWEEP_LOW;
+      if (!$value$plusargs("LAST=%d", last)) last = SWEEP_HIGH;
+      cycle_limit = 64'd80 * (last - first + 1) + 64'd1000;
+      sweep(first, last);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // edge energies
     top = (longint'(1) <<< ENERGY_W) - 1;
@@ -152,7 +217,7 @@ module tb;
   end
 
   always @(posedge clk) begin
-    if (cycle > 64'd50_000_000) begin
+    if (cycle > cycle_limit) begin
       $error("watchdog: simulation did not finish");
       $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
