@@ -15,6 +15,7 @@ COV_MAKE  := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --list $(REGRESS) --known $(KNOWN) \
 	  --exclude dv/coverage/exclusions.txt --overrides dv/coverage/overrides.txt \
+	  --unreachable dv/coverage/unreachable.txt \
 	  --vflags "$(COV_FLAGS)" --make-flags "$(COV_MAKE)" \
 	  --out $(COV_DIR) --jobs $(COV_JOBS) $(if $(ONLY),--only '$(ONLY)') $(if $(COV_REUSE),--reuse)
 
@@ -22,6 +23,7 @@ coverage:
 coverage-report:
 	$(PYTHON) dv/coverage/run_coverage.py --list $(REGRESS) --known $(KNOWN) \
 	  --exclude dv/coverage/exclusions.txt --overrides dv/coverage/overrides.txt \
+	  --unreachable dv/coverage/unreachable.txt \
 	  --out $(COV_DIR) --report-only $(if $(ONLY),--only '$(ONLY)')
 
 # Stand-alone cases behind two Verilator-only fixes

@@ -88,6 +88,21 @@ def read_exclusions(path):
     return rules
 
 
+def read_unreachable(path):
+    # Lines of 'file point reason': cover points shown unreachable, which leave the plan
+    points = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or len(parts[2].strip()) < 10:
+                sys.exit(f"{path}:{number}: every unreachable point needs a file, a point and a reason")
+            points[(parts[0], parts[1])] = parts[2].strip()
+    return points
+
+
 def read_plan(root):
     # Every cover point written in the RTL, by file name and point name
     plan = set()
@@ -225,6 +240,7 @@ def main():
     parser.add_argument("--known", default="")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--overrides", required=True)
+    parser.add_argument("--unreachable", required=True)
     parser.add_argument("--rtl", default="rtl", help="folder whose cover points form the plan")
     parser.add_argument("--vlt", default="dv/coverage/coverage.vlt")
     parser.add_argument("--vflags", default="")
@@ -244,6 +260,11 @@ def main():
     overrides = read_overrides(args.overrides)
     known = read_known(args.known)
     plan = read_plan(args.rtl)
+    unreachable = read_unreachable(args.unreachable)
+    stale = sorted(p for p in unreachable if p not in plan)
+    if stale:
+        sys.exit("listed as unreachable but not in the RTL: " + " ".join(f"{f} {n}" for f, n in stale))
+    plan -= set(unreachable)
     runs = read_runs(args.list)
     if args.only:
         runs = [r for r in runs if re.search(args.only, r["name"])]
@@ -379,6 +400,9 @@ def main():
         say(f"  not hit: {file_name} {name}")
     for file_name, name in absent:
         say(f"  not in the coverage data: {file_name} {name}")
+    reached = sorted(p for p in unreachable if user.get(p, 0) > 0)
+    for (file_name, name), reason in sorted(unreachable.items()):
+        say(f"  out of the plan: {file_name} {name} ({user.get((file_name, name), 0)} hits), {reason}")
 
     say("Exclusions")
     for pattern, count in sorted(excluded.items()):
@@ -399,6 +423,9 @@ def main():
         status = 1
     if missed or absent:
         say(f"{len(missed) + len(absent)} cover point(s) of the plan not hit")
+        status = 1
+    if reached:
+        say("hit although listed as unreachable: " + " ".join(f"{f} {n}" for f, n in reached))
         status = 1
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
