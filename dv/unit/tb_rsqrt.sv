@@ -110,9 +110,10 @@ module tb;
     return e;
   endfunction
 
-  // One computation per value of the scaled energy X = x / 2^24 in (1/4, 1], with the
+  // One computation per value of the scaled energy X = x / 2^24 in [1/4, 1], with the
   // smallest energy of that X. The Newton steps see only X, and a larger energy of the same X
-  // only makes the round-up test harder, so these cases bound every energy.
+  // only makes the round-up test harder, so these cases bound every energy. X = 1/4 comes only
+  // from an energy just above a power of four, truncated.
   task automatic sweep(int first, int last);
     int gm, eg, waited;
     longint e;

@@ -64,6 +64,7 @@ make test      # float-model self-tests, unit and top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # deliberate test bugs, each run against its test
 make coverage  # line, branch and cover-point coverage of the whole list under Verilator
+make rsqrt-sweep  # every scaled energy of the reciprocal square root (outside CI)
 make synth     # full-design synthesis at the slow corner (outside CI)
 make gls       # top-level tests on the synthesized netlist from X (outside CI)
 make pnr       # layout of each unit at two corners, routed-netlist equivalence (outside CI)
