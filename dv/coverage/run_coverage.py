@@ -13,6 +13,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import read_known, read_list  # noqa: E402
+
 RESULT = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 ASSERTION = re.compile(r"Assertion failed in (\S+?):")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -22,39 +25,12 @@ SECTIONS = ("Runs", "Files", "Totals", "Cover points", "Exclusions")
 
 def read_runs(path):
     runs = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.split("#", 1)[0].strip()
-            if not text:
-                continue
-            words = text.split()
-            if "--check" in words:
-                words = words[:words.index("--check")]
-            plusargs = [w for w in words if w.startswith("+")]
-            random_start = "@random" in words
-            words = [w for w in words if not w.startswith("+") and w != "@random"]
-            if len(words) < 4:
-                sys.exit(f"{path}:{number}: expected 'filelist top test seed...'")
-            filelist, top, test = words[:3]
-            bench = os.path.splitext(os.path.basename(filelist))[0]
-            for seed in words[3:]:
-                if not seed.isdigit():
-                    sys.exit(f"{path}:{number}: seed '{seed}' is not a number")
-                runs.append({"bench": bench, "filelist": filelist, "top": top, "test": test,
-                             "seed": int(seed), "plusargs": plusargs, "random": random_start,
-                             "name": f"{bench}.{test}.{seed}"})
+    for filelist, top, test, seed, plusargs, _check, random_start in read_list(path):
+        bench = os.path.splitext(os.path.basename(filelist))[0]
+        runs.append({"bench": bench, "filelist": filelist, "top": top, "test": test,
+                     "seed": seed, "plusargs": plusargs, "random": random_start,
+                     "name": f"{bench}.{test}.{seed}"})
     return runs
-
-
-def read_known(path):
-    known = set()
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                text = line.split("#", 1)[0].strip()
-                if text:
-                    known.add(text)
-    return known
 
 
 def read_overrides(path):
