@@ -67,8 +67,8 @@ hardest units have their own testbenches: ``tb_fwd`` and ``tb_inv``
 (bit-exact at every size, with mixed sizes, stalls and resets) and
 ``tb_rsqrt``. ``tb_inv`` also sends a run
 of 72 smallest frames back to back, which fills the frame-header FIFO past
-half, and ``tb_fwd`` now and then holds a buffer release for the next
-record's start, aiming at both in one cycle. The testbench also builds under Verilator.
+half. ``tb_fwd`` also starts a record in the cycle that releases the other
+spectrum buffer, twice at every size. The testbench also builds under Verilator.
 
 Tests
 -----
@@ -189,20 +189,54 @@ reset, a W1C clear racing an event, a partial strobe, a PRI start racing a
 record's end and a gain read after a stall. The run of smallest frames in
 ``tb_inv`` fills the frame-header FIFO past half.
 
-``make coverage`` measured 92.1% of RTL lines (454 of 493 points) and 99.2%
-of branches (756 of 762), with 39 of the 41 cover points hit, so the target
-still fails. Two points are not hit:
+The last complete ``make coverage`` measured 92.1% of RTL lines (454 of 493
+points) and 99.2% of branches (756 of 762), with 39 of the 41 cover points
+hit. The two it missed are now handled as below, and the coverage build of
+``tb_fwd`` hits ``c_claim_on_done`` 16, 19 and 16 times in seeds 1 to 3.
 
-* ``c_round_up`` in ``fbk_rsqrt``, where the Newton estimate is one below the
-  correctly rounded mantissa. Over the whole regression (the edge and random
-  energies of ``tb_rsqrt`` and every top-level computation) the final test
-  rounded down now and then but never up. We suspect the estimate never falls below the
-  rounded value, but that is not shown, so the point stays in the plan.
-* ``c_claim_on_done`` in ``fbk_spec_buf``, a record claiming one buffer in the
-  cycle the multiplier releases the other. ``tb_fwd`` now holds a release
-  for the next record's start now and then, which has not yet produced the
-  case. A test that times the start from the multiplier's side is still
-  needed.
+Two cover points needed more than the feature tests:
+
+* ``c_claim_on_done`` in ``fbk_spec_buf`` is a record claiming one buffer in
+  the cycle the multiplier releases the other. In ``tb_fwd`` the multiplier
+  side can hold its release until the next record's first word is on the
+  input and then release in that cycle. It waits on the word itself rather
+  than on a flag of the sending process, because the two processes wake on
+  the same clock edge in no fixed order. A section of ``tb_fwd`` sends pairs
+  of records at every size, the first of a pair complex in one pair and real
+  in the other, and holds the release of the first for the second. Every
+  seed thus hits the point at least 10 times, and the random holds elsewhere
+  add a few more.
+  The test counts these cycles itself and fails below 10.
+* ``c_round_up`` in ``fbk_rsqrt`` is the final test rounding the Newton
+  estimate up. It is unreachable and has left the plan, listed in
+  ``dv/coverage/unreachable.txt``. The report still gives its count, and
+  ``make coverage`` fails if it is ever hit.
+
+The argument for ``c_round_up`` has a written part and an exhaustive part.
+The energy E enters the seed, the three Newton steps and the rounded estimate
+gm0 only through the scaled energy x = floor(E * 2^(24-q)), which lies in
+[2^22, 2^24]. The exponent q (with the parity of log2 U) and the exponent eg
+do not reach gm0. The first pass of the final test rounds up when
+(2 gm0 + 1)^2 * E <= 2^(q+36). Because E * 2^(24-q) >= x, this implies
+(2 gm0 + 1)^2 * x <= 2^60, which is the same test for the smallest energy
+of that x (E = x * 2^20 with q = 44). So it is enough to run every x once at
+its smallest energy. The one exception is x = 2^22, which only a truncated
+energy just above 2^(q-2) gives. There the estimate is gm0 = 2^18, and
+(2^19 + 1)^2 * E > 2^(q+36) for every such E, so it does not round up.
+
+``make rsqrt-sweep`` runs the exhaustive part: the ``sweep`` test of
+``tb_rsqrt``, in four runs listed in ``dv/tests/sweep.txt``, starts the
+design once for each of the 12,582,913 values of x (with E = 2^42 + 1 for
+x = 2^22), checks every result against the class model and counts the
+cycles in which the final test rounds up or down. It fails if any round-up
+is seen. It found no round-up and 59,607 round-downs, with every result
+equal to the model, and took about 2.5 minutes with 2 jobs. It is kept out
+of the regression list for its length and must be run again after any
+change to the seed table, the Newton steps or the rounding of
+``fbk_rsqrt``. No SymbiYosys cover job was tried for this point, because
+we did not expect the nine chained Newton products and the test's products
+over some 57 cycles to close in reasonable time. The
+line that adds the round-up stays in the design and stays uncovered.
 
 Runs listed as known failures (noise_race, reset_ports and swap_traffic) are
 counted in the figures.
