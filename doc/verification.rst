@@ -205,8 +205,7 @@ Two cover points needed more than the feature tests:
   of records at every size, the first of a pair complex in one pair and real
   in the other, and holds the release of the first for the second. Every
   seed thus hits the point at least 10 times, and the random holds elsewhere
-  add a few more.
-  The test counts these cycles itself and fails below 10.
+  add a few more. The test counts these cycles itself and fails below 10.
 * ``c_round_up`` in ``fbk_rsqrt`` is the final test rounding the Newton
   estimate up. It is unreachable and has left the plan, listed in
   ``dv/coverage/unreachable.txt``. The report still gives its count, and
@@ -221,8 +220,9 @@ do not reach gm0. The first pass of the final test rounds up when
 (2 gm0 + 1)^2 * x <= 2^60, which is the same test for the smallest energy
 of that x (E = x * 2^20 with q = 44). So it is enough to run every x once at
 its smallest energy. The one exception is x = 2^22, which only a truncated
-energy just above 2^(q-2) gives. There the estimate is gm0 = 2^18, and
-(2^19 + 1)^2 * E > 2^(q+36) for every such E, so it does not round up.
+energy just above 2^(q-2) gives. The sweep runs it at E = 2^42 + 1, and
+because that test fails, gm0 >= 2^18. Then (2 gm0 + 1)^2 * E > 2^(q+36) for
+every E above 2^(q-2), so no energy of that x rounds up either.
 
 ``make rsqrt-sweep`` runs the exhaustive part: the ``sweep`` test of
 ``tb_rsqrt``, in four runs listed in ``dv/tests/sweep.txt``, starts the
@@ -235,8 +235,8 @@ of the regression list for its length and must be run again after any
 change to the seed table, the Newton steps or the rounding of
 ``fbk_rsqrt``. No SymbiYosys cover job was tried for this point, because
 we did not expect the nine chained Newton products and the test's products
-over some 57 cycles to close in reasonable time. The
-line that adds the round-up stays in the design and stays uncovered.
+over some 57 cycles to close in reasonable time. The line that adds the
+round-up stays in the design and stays uncovered.
 
 Runs listed as known failures (noise_race, reset_ports and swap_traffic) are
 counted in the figures.
