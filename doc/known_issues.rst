@@ -153,16 +153,15 @@ Verification gaps
      - ``make coverage`` runs the whole list under Verilator in CI, with the
        two mission_latency runs shortened and the float-model scoring left
        to ``make test`` (*Flameback-DPC verification*, Coverage).
-       Its last complete run measured 92.1% of RTL lines and 99.2% of
-       branches, with 39 of the 41 cover points hit. ``tb_fwd`` now hits
-       ``c_claim_on_done`` in every seed. ``c_round_up`` in the reciprocal
+       It measured 92.4% of RTL lines and 99.2% of branches, with all 40
+       cover points of the plan hit, and passes. ``c_round_up`` in the reciprocal
        square root was shown unreachable by a written reduction and an
        exhaustive run of the design (``make rsqrt-sweep``), not by a formal
        cover job, and left the plan. The sweep runs outside CI, so a change to
        the reciprocal square root must run it again by hand, and the line
        that rounds up stays uncovered (*Flameback-DPC verification*,
        Coverage). With 3 jobs on a shared machine the target took 35
-       minutes; its runs took 4,374 CPU seconds and its builds about 12 CPU
+       to 40 minutes; its runs took 4,374 CPU seconds and its builds about 12 CPU
        minutes, which we expect to be about 12 minutes on 8 free cores,
        above the 10 minutes aimed at. This was not measured on 8 cores.
    * - Verilator assertion

@@ -189,10 +189,10 @@ reset, a W1C clear racing an event, a partial strobe, a PRI start racing a
 record's end and a gain read after a stall. The run of smallest frames in
 ``tb_inv`` fills the frame-header FIFO past half.
 
-The last complete ``make coverage`` measured 92.1% of RTL lines (454 of 493
-points) and 99.2% of branches (756 of 762), with 39 of the 41 cover points
-hit. The two it missed are now handled as below, and the coverage build of
-``tb_fwd`` hits ``c_claim_on_done`` 16, 19 and 16 times in seeds 1 to 3.
+``make coverage`` measured 92.4% of RTL lines (472 of 511 points) and 99.2%
+of branches (790 of 796), with all 40 cover points of the plan hit, so the
+target passes. ``tb_fwd`` hits ``c_claim_on_done`` 16, 19 and 16 times in
+seeds 1 to 3.
 
 Two cover points needed more than the feature tests:
 

@@ -94,7 +94,7 @@ top has not been laid out.
 | Gain and resolution within 1% | 17.404 dB and 2.682 bins (201 m), within 6.1e-6 of equation 26 per bin | `make test`, file_case tutorial cases |
 | Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,454 cycles (real), 153,395 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
-| Coverage: 90% of RTL lines and of branches, every cover point hit | 92.1% of lines, 99.2% of branches, 39 of 41 cover points (c_round_up and c_claim_on_done not hit) | `make coverage` |
+| Coverage: 90% of RTL lines and of branches, every cover point hit | 92.4% of lines, 99.2% of branches, 40 of 40 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met in 5 of 7 units, fbk_ingress −319.0 ps and fbk_wave −479.9 ps setup at WC (table below, on the RTL before the last timing changes) | `make pnr` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
