@@ -94,7 +94,11 @@ top has not been laid out.
 | Gain and resolution within 1% | 17.404 dB and 2.682 bins (201 m), within 6.1e-6 of equation 26 per bin | `make test`, file_case tutorial cases |
 | Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,454 cycles (real), 153,395 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
+| Finish within one PRI with waveform commits late in the gap and at three other points | 155,453 cycles worst, of 159,900 | `make test`, wave_gap_latency |
+| Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.988 of it), and refused one cycle below its need | `make test`, budget_latency |
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 92.4% of lines, 99.2% of branches, 40 of 40 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
+| Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
+| 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met in 5 of 7 units, fbk_ingress −319.0 ps and fbk_wave −479.9 ps setup at WC (table below, on the RTL before the last timing changes) | `make pnr` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
@@ -130,5 +134,6 @@ clock reaches the launching flop over 600 ps late through the tree of a
 large macro die. They and the open proof of fbk_inv are described in
 [doc/known_issues.rst](doc/known_issues.rst).
 
-The RTL is about 9,100 lines (the generated twiddle table aside), the
-testbench, class model and unit testbenches about 6,800 lines.
+The RTL is about 9,700 lines (the generated twiddle table aside), the
+testbench, class model, unit testbenches, formal wrappers and mutant proofs
+about 9,500 lines.
