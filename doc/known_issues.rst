@@ -205,17 +205,16 @@ Verification gaps
    * - Noise publish in the model
      - The model times noise publishes from ``irq_o`` only while no record
        can publish in a cycle that ``irq_o`` cannot show, between a
-       NOISE_READY rise and its clear. For that it assumes that a record
-       publishes no sooner after the record before it than it has bins. The
-       interface states neither that rule nor, in so many words, that
-       ``irq_o`` shows an interrupt event from the next cycle. noise_race
-       clears NOISE_READY within a few cycles of each rise, far inside the
-       196 bins of its records. An overrun drop is learnt late, so a test
-       that relies on the timing must not overrun. Without that timing the
-       model counts an estimate as published once its record's last beat has
-       left and the output is empty, which is early: in a run of noise_race
-       (seed 1, ``make test-sim``) with a temporary print, each estimate was
-       published three cycles after its record's last beat left.
+       NOISE_READY rise and its clear. It relies on two rules that the
+       interface and the specification now state: an interrupt bit shows
+       from the cycle after its event, and a record publishes no sooner
+       after the record before it than its number of emitted bins.
+       noise_race clears NOISE_READY within a few cycles of each rise, far
+       inside the 196 bins of its records. An overrun drop is learnt late, so
+       a test that relies on the timing must not overrun. Without that
+       timing the model counts an estimate as published once its record's
+       last beat has left and the output is empty, which is early by the
+       few cycles the estimator takes (three in noise_race seed 1).
    * - Swap timing in the model
      - With SHADOW_READY as the only enabled cause, the model swaps at the
        first PRI whose TUSER beat comes in or after the cycle in which
@@ -230,18 +229,3 @@ Verification gaps
        real mode, UMF, ZMF, resets in traffic and the file cases
        have not been run on a netlist. No routed netlist and no SDF timing
        has been simulated.
-
-Steps not yet done
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Item
-     - Reason
-   * - Place and route
-     - ``make pnr`` is not set up. syn/config.mk holds the flow settings,
-       untested.
-   * - Equivalence
-     - No synthesized netlist has been checked against the RTL.
