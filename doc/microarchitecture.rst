@@ -54,8 +54,7 @@ Record stream, ingress to forward
 starting in this cycle. The reader starts a record only then, and streams it
 contiguously: ``rd_valid`` is high for exactly N_fft cycles, ``rd_sof`` on the
 first and ``rd_eof`` on the last, with ``rd_desc`` valid on the first beat.
-The words come in ``brev_n`` order. ``idle_o`` of the ingress is high when no
-accepted PRI is open and no record waits to be read.
+The words come in ``brev_n`` order.
 
 Spectrum hand-over, forward to multiplier
 -----------------------------------------
@@ -67,7 +66,9 @@ to two buffers can be taken at once, and pulses ``spec_done`` when its last
 read of a buffer has been issued. Buffers are taken and released in order, so
 no buffer index crosses the interface, and the read port selects the oldest
 taken buffer that is not done. ``idle_o`` of the forward transform is high
-when its pipeline is empty and no buffer is full or taken.
+when its pipeline is empty and no buffer is full or taken. The top level only
+checks it in an assertion, since the waveform frame no longer starts on an
+idle engine.
 
 The twiddle ROM of every SDF twiddle stage and of the split pass registers
 its two table indexes itself, so the index logic in front of it is not
