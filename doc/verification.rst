@@ -163,13 +163,17 @@ over ``rtl/`` without the RAM models and the generated twiddle table, which
 ``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
 is a line of ``dv/coverage/exclusions.txt`` with its reason.
 
-Two runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+Four runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
 mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
 test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
 5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
 complex paths, the latency check and the backpressure path. Each run then took
 about 140 s with 3 jobs on a shared machine, against about 6 minutes at 4
-PRIs. The evaluation code is compiled at -O1 in small files, and the
+PRIs. wave_gap_latency keeps only its commit late in the gap, with 5 PRIs
+instead of 11 (``+WAVE_POINTS=1``), and budget_latency measures one PRI per
+sweep point instead of three (``+BUDGET_PRIS=1``). Both keep every check of
+their commits, swaps and latencies, and both shortened forms were run under
+the simulator and passed. The evaluation code is compiled at -O1 in small files, and the
 constructor and initial code stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A

@@ -931,11 +931,14 @@ package fbk_tb_feature_pkg;
       bit [7:0]    mask;
       bit          ok;
       int unsigned seq0;
-      int unsigned num_pri = 3;
+      int unsigned num_pri;
       longint      lat;
       longint      worst;
       real         ratio;
       real         worst_ratio;
+
+      // The coverage run measures one PRI per point
+      if (!$value$plusargs("BUDGET_PRIS=%d", num_pri) || num_pri == 0) num_pri = 3;
 
       // overload_wave's first configuration at the PRI_CYCLES the inverse and forward sides alone allowed
       cfg = new();
@@ -1989,6 +1992,7 @@ package fbk_tb_feature_pkg;
       fbk_replica  replica;
       // Late in the gap, just after TLAST, among the channel frames and during the last of them
       int unsigned offset[4] = '{151000, 1000, 70000, 128000};
+      int unsigned points;
       int unsigned num_pri;
       int unsigned seq0;
       int unsigned seq;
@@ -2020,12 +2024,15 @@ package fbk_tb_feature_pkg;
       default_gap_pct = 0;
       env.out_mon.bp_pct = 0;
       stim.randomize_mix(replica, cfg.n_rec);
-      num_pri = 11;
+      // The coverage run takes only the first point, the one late in the gap
+      if (!$value$plusargs("WAVE_POINTS=%d", points) || points == 0 || points > 4) points = 4;
+      num_pri = 3 + 2 * points;
       seq0 = env.in_mon.next_seq;
       send_pris(cfg, num_pri, cfg.pri_cycles);
 
       seq = seq0;
       foreach (offset[i]) begin
+        if (i >= points) break;
         wait_state(1 - active, SLOT_FREE, seen);
         replica = chirp(cfg.l_u);
         write_sizes(cfg);
