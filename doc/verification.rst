@@ -265,7 +265,9 @@ Mutants
 
 ``make mutants`` applies each deliberate test bug of
 ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the tests named in
-its row, which must fail. A row that cannot be caught because the bug does
+its row one at a time, in the order of the regression list, until one fails.
+The first failing run kills the mutant, and a mutant that passes them all
+survives. A row that cannot be caught because the bug does
 not change behaviour is proved equivalent instead, by the check its result
 column names: ``equiv_induct`` for a change of logic, an induction miter from
 reset for a change of reset value, and identical elaboration in the synthesis

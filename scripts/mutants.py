@@ -12,6 +12,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+from run_tests import read_list  # noqa: E402
+
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
     ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
@@ -119,21 +122,40 @@ def moved(row, line):
     return f" (old text found at line {line})" if line != int(row["line"]) else ""
 
 
+def named_runs(row, regress="dv/tests/regress.txt"):
+    """The runs of the regression list that a row's test pattern names, in list order."""
+    pattern = re.compile(row["test"])
+    names = []
+    for _filelist, top, test, seed, *_rest in read_list(regress):
+        name = f"{top}.{test}.{seed}"
+        if pattern.search(name) and name not in names:
+            names.append(name)
+    return names
+
+
 def run_mutant(args, row):
-    """Apply one fault to a copy of the tree and run its test there."""
+    """Apply one fault to a copy of the tree and run its tests there, one at a time.
+
+    The first failing run kills the mutant, so the runs after it are skipped.
+    """
     work = os.path.join(args.out, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
     line = mutate(os.path.join(work, row["file"]), row)
     if line is None:
         return row, "line is gone", ""
-    proc = subprocess.run(["make", "-C", work, "test-sim", f"ONLY={row['test']}", "BUILD=build",
-                           "JOBS=2"], capture_output=True, text=True)
-    failing = [l.split()[1] for l in proc.stdout.splitlines() if l.startswith("FAIL")]
-    if "no test ran" in proc.stdout or not re.search(r"^\d+ passed, \d+ failed", proc.stdout, re.M):
-        return row, "not run", proc.stdout[-400:] + moved(row, line)
-    if proc.returncode != 0:
-        return row, "killed", " ".join(failing) + moved(row, line)
+    names = named_runs(row)
+    if not names:
+        return row, "not run", f"no run of the list matches {row['test']}" + moved(row, line)
+    for name in names:
+        only = "^" + re.escape(name) + "$"
+        proc = subprocess.run(["make", "-C", work, "test-sim", f"ONLY={only}", "BUILD=build", "JOBS=1"],
+                              capture_output=True, text=True)
+        if "no test ran" in proc.stdout or not re.search(r"^\d+ passed, \d+ failed", proc.stdout, re.M):
+            return row, "not run", proc.stdout[-400:] + moved(row, line)
+        if proc.returncode != 0:
+            failing = [l.split()[1] for l in proc.stdout.splitlines() if l.startswith("FAIL")]
+            return row, "killed", " ".join(failing) + moved(row, line)
     return row, "SURVIVED", moved(row, line)
 
 
