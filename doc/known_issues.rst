@@ -53,6 +53,14 @@ Targets and limits
        beat and count registers, without a register per macro group. It
        misses by 28.2 ps before buffering in the final run, and the record
        reader would need a two-cycle read to take such a register.
+   * - RAM request registers
+     - The request registers per macro row group in the single-port RAM
+       wrapper (``GROUP_ROWS``) have no reset, because the wrapper has no
+       reset port. They take the idle request that their drivers hold during
+       the synchronized reset, so a clean start needs the clock to run for
+       the two cycles of the reset synchronizer, which the interface already
+       requires. Found by reading the RTL, not by a failing run; the
+       gate-level runs from X saw no unknown output.
    * - Latency margin
      - At the mission's point the latency from TLAST to the last output beat
        is 155,454 cycles in real mode against 159,900 (mission_latency), a
