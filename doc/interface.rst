@@ -268,8 +268,10 @@ Reset
 -----
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
-synchronizer, so the logic leaves reset on the second rising edge of
-``clk_i`` after ``rst_ni`` rises. During reset and until then:
+synchronizer and then a one-flop stage inside every unit, so every unit
+leaves reset on the third rising edge of ``clk_i`` after ``rst_ni`` rises.
+The reset latency is therefore three cycles, and all units leave reset in the
+same cycle. During reset and until then:
 
 ================================  ==============================================
 Port                              During reset
@@ -282,10 +284,11 @@ s_axi_bvalid_o                    Low, a burst cut by reset gets no B response
 irq_o                             Low
 ================================  ==============================================
 
-The first cycle after the synchronized release accepts a transfer on every
+The first cycle after the release accepts a transfer on every
 port. An APB access takes that cycle as its setup phase, even when the master
 held PSEL and PENABLE through the release, and then has the normal wait state,
-so such an access completes in the third cycle after the release. Reset clears both slots to FREE, the active and pending sets, every
+so such an access completes in the third cycle after the release. Reset
+clears both slots to FREE, the active and pending sets, every
 counter, the PRI sequence number, IRQ_STATUS and IRQ_ENABLE. The shadow
 registers reset to zero. The table master and the stream consumer must be
 reset with the block or drained before ``rst_ni`` is asserted, because W beats

@@ -2,8 +2,19 @@ Flameback-DPC microarchitecture
 ===============================
 
 This document describes how the units of fbk_top talk to each other. Types
-come from fbk_pkg. Every unit resets its control state with the synchronized
-active-low reset. Datapath registers and RAM contents are not reset.
+come from fbk_pkg. Datapath registers and RAM contents are not reset.
+
+Reset
+-----
+
+The top synchronizes ``rst_ni`` in two flops, and every unit passes the
+result through one more flop of its own (``u_rst_stage``, a
+``fbk_rst_sync`` with ``RST_UNIT_STAGES`` stages) before it reaches the unit's
+control registers. Every unit has the same stage depth, so all of them leave
+reset in the same cycle, and each unit's reset tree starts from a flop inside
+the unit. A unit's ``rst_ni`` port is therefore a synchronous input, and the
+unit layouts time recovery and removal from it. The RAM wrapper resets its
+enables and read flags, but not its addresses or data.
 
 Stall domain
 ------------

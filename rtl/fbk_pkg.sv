@@ -23,6 +23,9 @@ package fbk_pkg;
   localparam int unsigned IDX_W = 15;  // holds 0 .. 16,384
   localparam int unsigned REC_W = 13;  // holds 0 .. 4,096
 
+  // Reset stage of every unit, behind the top's two-stage synchronizer
+  localparam int unsigned RST_UNIT_STAGES = 1;
+
   // Number formats
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned FWD_W = 29;

@@ -5,6 +5,7 @@ module fbk_ram_1p #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,

@@ -144,7 +144,7 @@ package fbk_tb_cover_pkg;
     task access_at_release();
       int unsigned waited;
       while (env.apb_drv.requests.size() != 0) wait_cycles(1);
-      env.reset(.settle(1));
+      env.reset(.settle(RESET_LATENCY - 1));
       #0.1;
       env.apb_vif.psel = 1'b1;
       env.apb_vif.penable = 1'b0;

@@ -1567,7 +1567,7 @@ package fbk_tb_feature_pkg;
         begin
           forever begin
             @(negedge env.sys.clk_i);
-            if (env.sys.rst_ni && env.cycles_out_of_reset >= 2) break;
+            if (env.sys.rst_ni && env.cycles_out_of_reset >= RESET_LATENCY) break;
             offer = '{env.in_vif.tvalid, env.apb_vif.psel && env.apb_vif.penable, env.axi_vif.awvalid,
                       env.axi_vif.wvalid, env.out_vif.tready};
             accept = '{env.in_vif.tready, env.apb_vif.pready, env.axi_vif.awready, env.axi_vif.wready,
@@ -1669,7 +1669,7 @@ package fbk_tb_feature_pkg;
       check(env.sb.bin > 0, $sformatf("output record open at the reset, %0d bins out", env.sb.bin));
       check(b.aw_cycle != 0 && !b.done, "table burst open at the reset");
       env.out_mon.bp_pct = 0;
-      env.reset(.settle(2));
+      env.reset(.settle(RESET_LATENCY));
       fork
         first_cycle(replica);
         first_cycle_more();
@@ -1693,7 +1693,7 @@ package fbk_tb_feature_pkg;
       wait_cycles(5000);
       read(REG_STATUS, status);
       check(slot_state(status, 1) == SLOT_COMPUTING, $sformatf("slot 1 computing at the reset, STATUS %08h", status));
-      env.reset(.settle(2));
+      env.reset(.settle(RESET_LATENCY));
       fork
         first_cycle(replica);
         first_cycle_more();
@@ -1733,7 +1733,7 @@ package fbk_tb_feature_pkg;
       // Outside the integration rule: the table master is neither reset nor drained, and its leftover W beats
       // become the next burst's data, as the interface document warns
       info("reset_ports: block reset alone in mid-burst, table master left running");
-      env.reset(.settle(2));
+      env.reset(.settle(RESET_LATENCY));
       b = new();
       b.id = 1;
       b.addr = 0;

@@ -7,6 +7,8 @@ package fbk_tb_pkg;
   import fbk_model_pkg::*;
 
   localparam real PI = 3.14159265358979323846;
+  // Rising edges of clk_i from the release of rst_ni to the first cycle out of reset
+  localparam int unsigned RESET_LATENCY = 3;
   localparam bit [1:0] RESP_OKAY = 2'b00;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
   localparam bit [1:0] BURST_FIXED = 2'b00;
@@ -820,7 +822,7 @@ package fbk_tb_pkg;
 
     function void sample(fbk_model model, int unsigned cycles_out_of_reset);
       if (!vif.rst_ni) return;
-      if (cycles_out_of_reset >= 2 && vif.tready !== 1'b1) check(0, "s_axis_tready high outside reset");
+      if (cycles_out_of_reset >= RESET_LATENCY && vif.tready !== 1'b1) check(0, "s_axis_tready high outside reset");
       if (vif.tvalid && vif.tready) begin
         model.axis_beat(vif.tdata, vif.tuser, vif.tlast);
         beats++;
@@ -1135,7 +1137,7 @@ package fbk_tb_pkg;
     // irq_o for the model, and the cycles at which it rose. Kept in the environment rather than in a
     // monitor object, because one more object would change the random streams of every seed.
     function void sample_irq();
-      if (!sys.rst_ni || cycles_out_of_reset < 2) begin
+      if (!sys.rst_ni || cycles_out_of_reset < RESET_LATENCY) begin
         irq_last = 0;
         return;
       end
@@ -1144,9 +1146,9 @@ package fbk_tb_pkg;
       irq_last = sys.irq;
     endfunction
 
-    // Outputs held low in reset and until the second clock edge after its release
+    // Outputs held low in reset and until the reset latency has passed
     function void check_reset_outputs();
-      if (sys.rst_ni && cycles_out_of_reset >= 2) return;
+      if (sys.rst_ni && cycles_out_of_reset >= RESET_LATENCY) return;
       if (in_vif.tready !== 1'b0) check(0, "s_axis_tready low in reset");
       if (out_vif.tvalid !== 1'b0) check(0, "m_axis_tvalid low in reset");
       if (apb_vif.pready !== 1'b0 || apb_vif.pslverr !== 1'b0) check(0, "pready and pslverr low in reset");
@@ -1157,10 +1159,10 @@ package fbk_tb_pkg;
 
     // Block reset, held for a few cycles and released between clock edges. The stream and table masters
     // are reset with the block. Returns on the given clock edge after the release, so that a caller can
-    // start a transfer in the first cycle after the synchronized release with settle = 2.
+    // start a transfer in the first cycle after the release with settle = RESET_LATENCY.
     task reset(int unsigned cycles = 0, int unsigned settle = 0);
       if (cycles == 0) cycles = $urandom_range(8, 3);
-      if (settle == 0) settle = $urandom_range(4, 2);
+      if (settle == 0) settle = $urandom_range(RESET_LATENCY + 2, RESET_LATENCY);
       sys.rst_ni = 1'b0;
       in_drv.abort = 1;
       axi_drv.abort = 1;
@@ -2133,7 +2135,7 @@ package fbk_tb_pkg;
         end
         info($sformatf("reset_traffic: reset after %0d output and %0d input beats", env.out_mon.beats - out_base,
                        env.in_mon.beats - in_base));
-        env.reset(.settle(2));
+        env.reset(.settle(RESET_LATENCY));
         first_cycle(replica);
 
         // Normal work after the cut

@@ -301,6 +301,7 @@ module tb;
     pending.delete();
     frames_sent = frames_checked;
     rst_n <= 1'b1;
+    repeat (RST_UNIT_STAGES) @(posedge clk);
     abort_cycle = CYCLE_LIMIT;
     item = new($urandom_range(NFFT_MIN_LOG2, INV_MAX_LOG2), PAT_RANDOM, 0);
     send(item);

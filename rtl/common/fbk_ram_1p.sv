@@ -5,7 +5,8 @@
 // hold their output across a write, so a hold register sits behind the tiles.
 // With GROUP_ROWS set, the request is registered once for every group of that
 // many macro rows, which keeps wide nets off the macro pins and adds a cycle
-// to every access.
+// to every access. Enables and the read flags take the reset, addresses and
+// data do not.
 module fbk_ram_1p #(
     parameter  int unsigned DEPTH      = 256,
     parameter  int unsigned WIDTH      = 32,
@@ -13,6 +14,7 @@ module fbk_ram_1p #(
     localparam int unsigned ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -133,10 +135,18 @@ module fbk_ram_1p #(
     logic [WIDTH-1:0] mem_wdata;
 
     if (IN_REG) begin : g_in_reg
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          mem_en <= 1'b0;
+          mem_we <= 1'b0;
+        end else begin
+          mem_en <= en_i;
+          mem_we <= we_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        mem_en <= en_i;
-        mem_we <= we_i;
-        mem_addr <= addr_i;
+        mem_addr  <= addr_i;
         mem_wdata <= wdata_i;
       end
     end else begin : g_in_wire
@@ -218,10 +228,19 @@ module fbk_ram_1p #(
       // their registers back into one that drives every macro.
       if (IN_REG) begin : g_in_reg
         (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            ce <= '0;
+            we <= 1'b0;
+          end else begin
+            ce <= row_ce[FIRST+:COUNT];
+            we <= we_i;
+          end
+        end
+
+        (* keep *)
         always_ff @(posedge clk_i) begin
-          ce <= row_ce[FIRST+:COUNT];
-          we <= we_i;
-          addr <= tile_addr;
+          addr  <= tile_addr;
           wdata <= wdata_pad;
         end
       end else begin : g_in_wire
@@ -414,8 +433,12 @@ module fbk_ram_1p #(
 
     // Read row and hold
     if (IN_REG) begin : g_read_reg
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) tile_read <= 1'b0;
+        else tile_read <= en_i && !we_i;
+      end
+
       always_ff @(posedge clk_i) begin
-        tile_read <= en_i && !we_i;
         if (en_i && !we_i) tile_read_row <= row;
       end
     end else begin : g_read_wire
@@ -423,10 +446,14 @@ module fbk_ram_1p #(
       assign tile_read_row = row;
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) fresh_q <= 1'b0;
+      else fresh_q <= tile_read;
+    end
+
     always_ff @(posedge clk_i) begin
       if (tile_read) row_q <= tile_read_row;
-      fresh_q <= tile_read;
-      hold_q  <= rdata_o;
+      hold_q <= rdata_o;
     end
 
     assign read_word = tile_rdata[row_q][WIDTH-1:0];
@@ -434,6 +461,6 @@ module fbk_ram_1p #(
 
   end
 
-  `FBK_ASSERT(a_addr_in_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  `FBK_ASSERT(a_addr_in_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, rst_ni)
 
 endmodule

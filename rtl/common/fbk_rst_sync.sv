@@ -1,6 +1,10 @@
-// Reset synchronizer: asserts asynchronously, releases on the second rising
-// edge of clk_i after rst_ni rises.
-module fbk_rst_sync (
+// Reset synchronizer: asserts asynchronously and releases on the STAGES-th
+// rising edge of clk_i after rst_ni rises. The top puts two stages on the
+// asynchronous reset pin, and every unit puts one more behind them, so each
+// unit drives its own reset tree from a flop inside it.
+module fbk_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no
@@ -8,15 +12,22 @@ module fbk_rst_sync (
 
   `include "fbk_assert.svh"
 
-  logic [1:0] sync_q;
+  logic [STAGES-1:0] sync_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sync_q <= '0;
-    else sync_q <= {sync_q[0], 1'b1};
+  if (STAGES > 1) begin : g_chain
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) sync_q <= '0;
+      else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+
+    `FBK_ASSERT(a_release_in_order, rst_no |-> sync_q[STAGES-2], clk_i, rst_ni)
+  end else begin : g_single
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) sync_q <= '0;
+      else sync_q <= 1'b1;
+    end
   end
 
-  assign rst_no = sync_q[1];
-
-  `FBK_ASSERT(a_release_in_order, rst_no |-> sync_q[0], clk_i, rst_ni)
+  assign rst_no = sync_q[STAGES-1];
 
 endmodule

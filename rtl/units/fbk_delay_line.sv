@@ -107,6 +107,7 @@ module fbk_delay_line #(
         .WIDTH(2 * WIDTH)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (en_i),
         .we_i   (!odd_q),
         .addr_i (odd_q ? rd_addr_q : wr_addr_q),

@@ -37,6 +37,17 @@ module fbk_egress
     output logic                         sat_evt_o
 );
 
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "fbk_assert.svh"
 
   localparam int unsigned FIFO_DEPTH = 128;
@@ -128,8 +139,8 @@ module fbk_egress
   assign take = in_valid_i && adv_q && !in_frame_i.wave;
   assign bin  = in_sof_i ? '0 : bin_count_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bin_count_q <= '0;
       in_valid_q  <= 1'b0;
     end else begin
@@ -180,8 +191,8 @@ module fbk_egress
       };
 
   // Gain wait
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wait_valid_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) wait_valid_q <= 1'b0;
     else wait_valid_q <= in_valid_q;
   end
 
@@ -198,7 +209,7 @@ module fbk_egress
       .LATENCY(GAIN_STAGES)
   ) u_gain (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .valid_i  (wait_valid_q),
       .tag_i    (wait_tag_q),
       .data_i   (wait_data_q),
@@ -213,8 +224,8 @@ module fbk_egress
   );
 
   // Events
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rec_done_o      <= 1'b0;
       rec_done_slot_o <= 1'b0;
       sat_evt_o       <= 1'b0;
@@ -239,7 +250,7 @@ module fbk_egress
   // Noise estimate of the emitted words
   fbk_noise_est u_noise (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .valid_i     (push),
       .gate_i      (scaled_tag.gate),
       .last_i      (scaled_tag.last),
@@ -257,7 +268,7 @@ module fbk_egress
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (push),
       .wdata_i(push_beat),
       .pop_i  (pop),
@@ -276,34 +287,34 @@ module fbk_egress
   assign m_axis_tlast_o  = m_axis_tvalid_o && pop_beat.last;
 
   // Stall
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) adv_q <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= 1'b0;
     else adv_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
   end
 
   assign adv_o = adv_q;
 
   // Assertions
-  `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
-  `FBK_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o)
-  `FBK_ASSERT_KNOWN(a_tlast_known, m_axis_tlast_o)
-  `FBK_ASSERT_KNOWN(a_tready_known, m_axis_tready_i)
+  `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_tlast_known, m_axis_tlast_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_tready_known, m_axis_tready_i, clk_i, rst_n)
   `FBK_ASSERT_HOLD(a_axis_hold, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tuser_o,
-                                                                   m_axis_tlast_o})
-  `FBK_ASSERT(a_fifo_no_overflow, push |-> !fifo_full)
-  `FBK_ASSERT(a_headroom, adv_q |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH)
-  `FBK_ASSERT(a_frame_start, take && !in_sof_i |-> bin_count_q != '0)
-  `FBK_ASSERT(a_frame_length, take && in_eof_i |-> 32'(bin) == (1 << in_frame_i.n_log2) - 1)
-  `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2))
-  `FBK_ASSERT(a_window_order, in_valid_q |-> win_lo < win_hi)
-  `FBK_ASSERT(a_rec_done_pulse, rec_done_o |=> !rec_done_o)
-  `FBK_ASSERT_KNOWN(a_gain_rd_known, gain_rd_en_o)
-  `FBK_ASSERT(a_gain_rd_in_table, gain_rd_en_o |-> 32'(bin) < GAIN_MAX_N)
-  `FBK_ASSERT(a_last_emitted, scaled_valid && scaled_tag.last |-> scaled_tag.emit)
-  `FBK_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i)
-  `FBK_COVER(c_stall, !adv_q && in_valid_i)
-  `FBK_COVER(c_saturation, sat_evt_o)
-  `FBK_COVER(c_gain_read, gain_rd_en_o)
-  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q))
+                                                                   m_axis_tlast_o}, clk_i, rst_n)
+  `FBK_ASSERT(a_fifo_no_overflow, push |-> !fifo_full, clk_i, rst_n)
+  `FBK_ASSERT(a_headroom, adv_q |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_start, take && !in_sof_i |-> bin_count_q != '0, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_length, take && in_eof_i |-> 32'(bin) == (1 << in_frame_i.n_log2) - 1, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2), clk_i, rst_n)
+  `FBK_ASSERT(a_window_order, in_valid_q |-> win_lo < win_hi, clk_i, rst_n)
+  `FBK_ASSERT(a_rec_done_pulse, rec_done_o |=> !rec_done_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_gain_rd_known, gain_rd_en_o, clk_i, rst_n)
+  `FBK_ASSERT(a_gain_rd_in_table, gain_rd_en_o |-> 32'(bin) < GAIN_MAX_N, clk_i, rst_n)
+  `FBK_ASSERT(a_last_emitted, scaled_valid && scaled_tag.last |-> scaled_tag.emit, clk_i, rst_n)
+  `FBK_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i, clk_i, rst_n)
+  `FBK_COVER(c_stall, !adv_q && in_valid_i, clk_i, rst_n)
+  `FBK_COVER(c_saturation, sat_evt_o, clk_i, rst_n)
+  `FBK_COVER(c_gain_read, gain_rd_en_o, clk_i, rst_n)
+  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q), clk_i, rst_n)
 
 endmodule

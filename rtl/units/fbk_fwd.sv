@@ -31,6 +31,17 @@ module fbk_fwd
     output logic                        idle_o
 );
 
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "fbk_assert.svh"
 
   localparam int unsigned POS_W = FWD_MAX_LOG2 + 1;
@@ -92,8 +103,8 @@ module fbk_fwd
   assign claim = rd_valid_i && rd_sof_i;
   assign fwd_ready_o = buf_ready && !in_record_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_record_q <= 1'b0;
     end else if (rd_valid_i) begin
       in_record_q <= !rd_eof_i;
@@ -101,8 +112,8 @@ module fbk_fwd
   end
 
   // Input words carry 12 fractional bits, plus the record's input shift
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_sof_q   <= 1'b0;
       n_log2_q   <= '0;
@@ -126,7 +137,7 @@ module fbk_fwd
               rd_valid_i |-> ((32'(signed'(rd_data_i.i)) <<< in_shift) <= 32768) &&
                              ((32'(signed'(rd_data_i.i)) <<< in_shift) >= -32768) &&
                              ((32'(signed'(rd_data_i.q)) <<< in_shift) <= 32768) &&
-                             ((32'(signed'(rd_data_i.q)) <<< in_shift) >= -32768))
+                             ((32'(signed'(rd_data_i.q)) <<< in_shift) >= -32768), clk_i, rst_n)
 
   fbk_sdf_pipe #(
       .NUM_STAGES(FWD_MAX_LOG2),
@@ -134,7 +145,7 @@ module fbk_fwd
       .INVERSE   (1'b0)
   ) u_pipe (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .en_i        (1'b1),
       .in_valid_i  (in_valid_q),
       .in_sof_i    (in_sof_q),
@@ -155,8 +166,8 @@ module fbk_fwd
   assign last_pos = (POS_W'(1) << pipe_n_log2) - 1'b1;
   assign half_pos = POS_W'(1) << (pipe_n_log2 - 1'b1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       count_q       <= '0;
       land_valid_q  <= 1'b0;
       land_sof_q    <= 1'b0;
@@ -184,7 +195,7 @@ module fbk_fwd
   // Real-input split
   fbk_fwd_split u_split (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .req_i         (land_valid_q && land_eof_q && land_real),
       .req_buf_i     (land_buf),
       .req_n_log2_i  (land_n_log2_q),
@@ -220,7 +231,7 @@ module fbk_fwd
 
   fbk_fwd_stats u_stats (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .in_valid_i(stats_valid),
       .in_sof_i  (bin_valid ? bin_sof : land_sof_q),
       .in_eof_i  (stats_eof),
@@ -231,8 +242,8 @@ module fbk_fwd
   );
 
   // Buffer of the record whose statistics are in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stats_buf_q <= 1'b0;
     end else if (stats_valid && stats_eof) begin
       stats_buf_q <= bin_valid ? bin_buf : land_buf;
@@ -241,7 +252,7 @@ module fbk_fwd
 
   fbk_spec_buf u_buf (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .ready_o        (buf_ready),
       .claim_i        (claim),
       .claim_desc_i   (rd_desc_i),
@@ -280,39 +291,39 @@ module fbk_fwd
   // Record framing at the input: a size in range, then exactly 2^n words
   logic [POS_W-1:0] in_left_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_left_q <= '0;
     end else if (rd_valid_i) begin
       in_left_q <= rd_sof_i ? (POS_W'(1) << rd_desc_i.wc.nfft_log2) - 1'b1 : in_left_q - 1'b1;
     end
   end
 
-  `FBK_ASSERT(a_start_when_ready, claim |-> fwd_ready_o)
+  `FBK_ASSERT(a_start_when_ready, claim |-> fwd_ready_o, clk_i, rst_n)
   `FBK_ASSERT(a_in_size,
-              claim |-> 32'(rd_desc_i.wc.nfft_log2) inside {[NFFT_MIN_LOG2 : FWD_MAX_LOG2]})
-  `FBK_ASSERT(a_in_sof_at_start, rd_valid_i |-> rd_sof_i == (in_left_q == '0))
-  `FBK_ASSERT(a_in_contiguous, in_left_q != '0 |-> rd_valid_i)
-  `FBK_ASSERT(a_in_eof_at_end, rd_valid_i |-> rd_eof_i == (!rd_sof_i && in_left_q == POS_W'(1)))
+              claim |-> 32'(rd_desc_i.wc.nfft_log2) inside {[NFFT_MIN_LOG2 : FWD_MAX_LOG2]}, clk_i, rst_n)
+  `FBK_ASSERT(a_in_sof_at_start, rd_valid_i |-> rd_sof_i == (in_left_q == '0), clk_i, rst_n)
+  `FBK_ASSERT(a_in_contiguous, in_left_q != '0 |-> rd_valid_i, clk_i, rst_n)
+  `FBK_ASSERT(a_in_eof_at_end, rd_valid_i |-> rd_eof_i == (!rd_sof_i && in_left_q == POS_W'(1)), clk_i, rst_n)
 
-  `FBK_COVER(c_back_to_back_records, claim && in_valid_q)
-  `FBK_COVER(c_size_change_back_to_back, claim && in_valid_q && rd_desc_i.wc.nfft_log2 != n_log2_q)
+  `FBK_COVER(c_back_to_back_records, claim && in_valid_q, clk_i, rst_n)
+  `FBK_COVER(c_size_change_back_to_back, claim && in_valid_q && rd_desc_i.wc.nfft_log2 != n_log2_q, clk_i, rst_n)
 
   // Landing framing
-  `FBK_ASSERT(a_land_sof_first, land_valid_q && land_sof_q |-> land_addr_q == '0)
-  `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0)
+  `FBK_ASSERT(a_land_sof_first, land_valid_q && land_sof_q |-> land_addr_q == '0, clk_i, rst_n)
+  `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0, clk_i, rst_n)
 
   // A split pass never feeds the statistics while a complex record lands
-  `FBK_ASSERT(a_one_stats_source, !(land_stats && bin_valid))
-  `FBK_ASSERT(a_stats_record_apart, stats_valid && stats_eof |=> !(stats_valid && stats_eof) [* 9])
-  `FBK_COVER(c_real_after_complex, land_valid_q && land_sof_q && land_real && !$past(land_real))
+  `FBK_ASSERT(a_one_stats_source, !(land_stats && bin_valid), clk_i, rst_n)
+  `FBK_ASSERT(a_stats_record_apart, stats_valid && stats_eof |=> !(stats_valid && stats_eof) [* 9], clk_i, rst_n)
+  `FBK_COVER(c_real_after_complex, land_valid_q && land_sof_q && land_real && !$past(land_real), clk_i, rst_n)
 
   // Known values
-  `FBK_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i)
-  `FBK_ASSERT(a_rd_known, rd_valid_i |-> !$isunknown({rd_sof_i, rd_eof_i, rd_data_i}))
-  `FBK_ASSERT(a_rd_desc_known, claim |-> !$isunknown(rd_desc_i))
-  `FBK_ASSERT_KNOWN(a_ctrl_in_known, {spec_take_i, spec_done_i, spec_rd_en_i})
-  `FBK_ASSERT_KNOWN(a_ctrl_out_known, {fwd_ready_o, fold_rd_en_o, spec_valid_o, idle_o})
-  `FBK_ASSERT(a_fold_rd_known, fold_rd_en_o |-> !$isunknown({fold_rd_slot_o, fold_rd_addr_o}))
+  `FBK_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i, clk_i, rst_n)
+  `FBK_ASSERT(a_rd_known, rd_valid_i |-> !$isunknown({rd_sof_i, rd_eof_i, rd_data_i}), clk_i, rst_n)
+  `FBK_ASSERT(a_rd_desc_known, claim |-> !$isunknown(rd_desc_i), clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_ctrl_in_known, {spec_take_i, spec_done_i, spec_rd_en_i}, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_ctrl_out_known, {fwd_ready_o, fold_rd_en_o, spec_valid_o, idle_o}, clk_i, rst_n)
+  `FBK_ASSERT(a_fold_rd_known, fold_rd_en_o |-> !$isunknown({fold_rd_slot_o, fold_rd_addr_o}), clk_i, rst_n)
 
 endmodule

@@ -4,7 +4,7 @@
 // follows the same alternation and always finds the oldest closed PRI next.
 `include "fbk_assert.svh"
 
-// The assertions sample rst_ni in their disable condition and TREADY follows
+// The assertions sample rst_n in their disable condition and TREADY follows
 // it, which lint takes for synchronous use of an asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module fbk_ingress
@@ -39,6 +39,17 @@ module fbk_ingress
     output cpx16_t rd_data_o,
     output desc_t  rd_desc_o
 );
+
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned NUM_BANKS = 2;
@@ -129,10 +140,10 @@ module fbk_ingress
 
   // TREADY follows the synchronized reset so that the first cycle after its
   // release already takes a beat.
-  assign s_axis_tready_o = rst_ni;
+  assign s_axis_tready_o = rst_n;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_valid_q <= 1'b0;
       beat_user_q  <= 1'b0;
       beat_last_q  <= 1'b0;
@@ -218,8 +229,8 @@ module fbk_ingress
   assign pri_start_o  = beat_start;
   assign pri_accept_o = accept;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_q       <= 1'b0;
       keep_q       <= 1'b0;
       open_bank_q  <= 1'b0;
@@ -244,8 +255,8 @@ module fbk_ingress
 
   // Bank state and descriptors
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         busy_q[b]      <= 1'b0;
         closed_q[b]    <= 1'b0;
         bank_desc_q[b] <= '0;
@@ -281,6 +292,7 @@ module fbk_ingress
         .WIDTH(BANK_W)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_n),
         .en_i   (ram_en[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
@@ -288,18 +300,18 @@ module fbk_ingress
         .rdata_o(ram_rdata[b])
     );
 
-    `FBK_ASSERT(a_no_write_while_read, !(ram_we[b] && rd_ram_en[b]))
-    `FBK_ASSERT(a_write_only_open, ram_we[b] |-> busy_q[b] && !closed_q[b] || accept)
-    `FBK_ASSERT(a_read_only_closed, rd_ram_en[b] |-> closed_q[b])
-    `FBK_ASSERT(a_release_only_closed, release_bank[b] |-> closed_q[b])
-    `FBK_ASSERT(a_closed_is_busy, closed_q[b] |-> busy_q[b])
+    `FBK_ASSERT(a_no_write_while_read, !(ram_we[b] && rd_ram_en[b]), clk_i, rst_n)
+    `FBK_ASSERT(a_write_only_open, ram_we[b] |-> busy_q[b] && !closed_q[b] || accept, clk_i, rst_n)
+    `FBK_ASSERT(a_read_only_closed, rd_ram_en[b] |-> closed_q[b], clk_i, rst_n)
+    `FBK_ASSERT(a_release_only_closed, release_bank[b] |-> closed_q[b], clk_i, rst_n)
+    `FBK_ASSERT(a_closed_is_busy, closed_q[b] |-> busy_q[b], clk_i, rst_n)
   end
 
   // Record input shift: the magnitude of the kept samples, per bank and
   // channel, in two stages beside the bank write. The reader sees a closed
   // bank two cycles late, once the last beat has reached the maximum.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mag_valid_q <= 1'b0;
       mag_bank_q  <= 1'b0;
     end else begin
@@ -315,8 +327,8 @@ module fbk_ingress
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_max
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         closed_d1_q[b] <= 1'b0;
         closed_d2_q[b] <= 1'b0;
         for (int c = 0; c < NUM_CH; c++) bank_max_q[b][c] <= '0;
@@ -338,7 +350,7 @@ module fbk_ingress
 
   fbk_rec_reader u_reader (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .bank_ready_i  (bank_ready),
       .bank_desc_i   (bank_desc_q),
       .bank_release_o(release_bank),
@@ -359,14 +371,14 @@ module fbk_ingress
   end
 
   // Assertions
-  `FBK_ASSERT(a_tready_high, $past(rst_ni) |-> s_axis_tready_o)
-  `FBK_ASSERT(a_accept_on_start, pri_accept_o |-> pri_start_o)
-  `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0)
-  `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q)
-  `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q])
-  `FBK_ASSERT(a_one_drop_cause, !(evt_o.drop_overrun && evt_o.drop_inactive))
-  `FBK_ASSERT(a_short_backlog, !(short_open && short_new && short_pend_q))
-  `FBK_ASSERT_KNOWN(a_known_start, pri_start_o)
-  `FBK_ASSERT_KNOWN(a_known_evt, evt_o)
+  `FBK_ASSERT(a_tready_high, $past(rst_n) |-> s_axis_tready_o, clk_i, rst_n)
+  `FBK_ASSERT(a_accept_on_start, pri_accept_o |-> pri_start_o, clk_i, rst_n)
+  `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0, clk_i, rst_n)
+  `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q, clk_i, rst_n)
+  `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q], clk_i, rst_n)
+  `FBK_ASSERT(a_one_drop_cause, !(evt_o.drop_overrun && evt_o.drop_inactive), clk_i, rst_n)
+  `FBK_ASSERT(a_short_backlog, !(short_open && short_new && short_pend_q), clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_known_start, pri_start_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_known_evt, evt_o, clk_i, rst_n)
 
 endmodule

@@ -21,6 +21,17 @@ module fbk_inv
     output inv_frame_t out_frame_o
 );
 
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "fbk_assert.svh"
 
   localparam int unsigned MUL_STAGES = 3;
@@ -61,8 +72,8 @@ module fbk_inv
   logic       [$clog2(HEADER_DEPTH+1)-1:0] header_level;
 
   // Input register, size and shifts held from the frame header
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_sof_q   <= 1'b0;
       n_log2_q   <= '0;
@@ -88,7 +99,7 @@ module fbk_inv
       .MUL_STAGES(MUL_STAGES)
   ) u_pipe (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .en_i        (adv_i),
       .in_valid_i  (in_valid_q),
       .in_sof_i    (in_sof_q),
@@ -106,8 +117,8 @@ module fbk_inv
   assign pos = pipe_sof ? '0 : count_q;
   assign last_pos = (POS_W'(1) << pipe_n_log2) - 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       count_q      <= '0;
       out_valid_q  <= 1'b0;
       out_sof_q    <= 1'b0;
@@ -141,7 +152,7 @@ module fbk_inv
       .DEPTH(HEADER_DEPTH)
   ) u_headers (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (header_push),
       .wdata_i(in_frame_i),
       .pop_i  (header_pop),
@@ -151,8 +162,8 @@ module fbk_inv
       .level_o(header_level)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_frame_q <= '0;
     end else if (header_pop) begin
       out_frame_q <= header_head;
@@ -164,8 +175,8 @@ module fbk_inv
   // Input framing: a size in range, then exactly 2^n words on adv cycles
   logic [POS_W-1:0] in_left_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_left_q <= '0;
     end else if (adv_i && in_valid_i) begin
       in_left_q <= in_sof_i ? (POS_W'(1) << in_frame_i.n_log2) - 1'b1 : in_left_q - 1'b1;
@@ -175,8 +186,8 @@ module fbk_inv
   // Output framing as seen by egress
   logic out_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_open_q <= 1'b0;
     end else if (adv_i && out_valid_q) begin
       out_open_q <= !out_eof_q;
@@ -184,40 +195,40 @@ module fbk_inv
   end
 
   // Frame header FIFO
-  `FBK_ASSERT(a_header_no_overflow, header_push |-> !header_full)
-  `FBK_ASSERT(a_header_no_underflow, header_pop |-> !header_empty)
-  `FBK_ASSERT(a_header_present, pipe_sof |-> !header_empty)
-  `FBK_ASSERT(a_header_size, out_valid_o |-> out_frame_o.n_log2 == out_n_log2_q)
-  `FBK_ASSERT(a_header_level, 32'(header_level) <= HEADER_DEPTH)
+  `FBK_ASSERT(a_header_no_overflow, header_push |-> !header_full, clk_i, rst_n)
+  `FBK_ASSERT(a_header_no_underflow, header_pop |-> !header_empty, clk_i, rst_n)
+  `FBK_ASSERT(a_header_present, pipe_sof |-> !header_empty, clk_i, rst_n)
+  `FBK_ASSERT(a_header_size, out_valid_o |-> out_frame_o.n_log2 == out_n_log2_q, clk_i, rst_n)
+  `FBK_ASSERT(a_header_level, 32'(header_level) <= HEADER_DEPTH, clk_i, rst_n)
 
   // Input framing
   `FBK_ASSERT(
       a_in_size,
-      adv_i && in_valid_i && in_sof_i |-> 32'(in_frame_i.n_log2) inside {[NFFT_MIN_LOG2 : INV_MAX_LOG2]})
-  `FBK_ASSERT(a_in_sof_at_start, adv_i && in_valid_i |-> in_sof_i == (in_left_q == '0))
-  `FBK_ASSERT(a_in_contiguous, adv_i && in_left_q != '0 |-> in_valid_i)
+      adv_i && in_valid_i && in_sof_i |-> 32'(in_frame_i.n_log2) inside {[NFFT_MIN_LOG2 : INV_MAX_LOG2]}, clk_i, rst_n)
+  `FBK_ASSERT(a_in_sof_at_start, adv_i && in_valid_i |-> in_sof_i == (in_left_q == '0), clk_i, rst_n)
+  `FBK_ASSERT(a_in_contiguous, adv_i && in_left_q != '0 |-> in_valid_i, clk_i, rst_n)
 
   // Output framing
-  `FBK_ASSERT(a_out_sof_at_start, out_valid_o |-> out_sof_o == !out_open_q)
-  `FBK_ASSERT(a_out_contiguous, adv_i && out_open_q |-> out_valid_o)
-  `FBK_ASSERT(a_out_eof_is_valid, out_eof_o |-> out_valid_o)
-  `FBK_ASSERT(a_out_sof_is_valid, out_sof_o |-> out_valid_o)
+  `FBK_ASSERT(a_out_sof_at_start, out_valid_o |-> out_sof_o == !out_open_q, clk_i, rst_n)
+  `FBK_ASSERT(a_out_contiguous, adv_i && out_open_q |-> out_valid_o, clk_i, rst_n)
+  `FBK_ASSERT(a_out_eof_is_valid, out_eof_o |-> out_valid_o, clk_i, rst_n)
+  `FBK_ASSERT(a_out_sof_is_valid, out_sof_o |-> out_valid_o, clk_i, rst_n)
 
   // Known values
-  `FBK_ASSERT_KNOWN(a_adv_known, adv_i)
-  `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
-  `FBK_ASSERT(a_in_known, in_valid_i |-> !$isunknown({in_sof_i, in_data_i}))
-  `FBK_ASSERT(a_in_frame_known, in_valid_i && in_sof_i |-> !$isunknown(in_frame_i))
-  `FBK_ASSERT_KNOWN(a_out_ctrl_known, {out_valid_o, out_sof_o, out_eof_o})
-  `FBK_ASSERT(a_out_known, out_valid_o |-> !$isunknown({out_data_o, out_frame_o}))
+  `FBK_ASSERT_KNOWN(a_adv_known, adv_i, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_n)
+  `FBK_ASSERT(a_in_known, in_valid_i |-> !$isunknown({in_sof_i, in_data_i}), clk_i, rst_n)
+  `FBK_ASSERT(a_in_frame_known, in_valid_i && in_sof_i |-> !$isunknown(in_frame_i), clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_out_ctrl_known, {out_valid_o, out_sof_o, out_eof_o}, clk_i, rst_n)
+  `FBK_ASSERT(a_out_known, out_valid_o |-> !$isunknown({out_data_o, out_frame_o}), clk_i, rst_n)
 
   // Frames of different sizes back to back, stalls inside a frame
   `FBK_COVER(c_size_change_back_to_back,
-             adv_i && in_valid_i && in_sof_i && in_valid_q && in_frame_i.n_log2 != n_log2_q)
-  `FBK_COVER(c_stall_in_frame, out_open_q && !adv_i)
-  `FBK_COVER(c_many_frames_in_flight, 32'(header_level) >= HEADER_DEPTH / 2)
+             adv_i && in_valid_i && in_sof_i && in_valid_q && in_frame_i.n_log2 != n_log2_q, clk_i, rst_n)
+  `FBK_COVER(c_stall_in_frame, out_open_q && !adv_i, clk_i, rst_n)
+  `FBK_COVER(c_many_frames_in_flight, 32'(header_level) >= HEADER_DEPTH / 2, clk_i, rst_n)
 
   // Shift bits left for stages past the last one are all used up
-  `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0)
+  `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0, clk_i, rst_n)
 
 endmodule

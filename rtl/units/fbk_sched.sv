@@ -68,6 +68,17 @@ module fbk_sched
     output logic irq_o
 );
 
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned CMD_W = 3;
   // Records in flight are bounded by the two record banks and the few frames
   // downstream of them, far below 256.
@@ -159,7 +170,7 @@ module fbk_sched
 
   fbk_regs u_regs (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .paddr_i         (paddr_i),
       .psel_i          (psel_i),
       .penable_i       (penable_i),
@@ -223,7 +234,7 @@ module fbk_sched
 
   fbk_commit_check u_check (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .start_i     (check_start),
       .rs_i        (sh_rs),
       .wc_i        (check_wc),
@@ -302,8 +313,8 @@ module fbk_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cmd_state_q <= CMD_IDLE;
       hold_q <= 1'b0;
       settled_q <= 1'b0;
@@ -436,29 +447,29 @@ module fbk_sched
     assign down = (rec_done_i && (rec_done_slot_i == s)) ? COUNT_W'(1) : '0;
     assign count_d[s] = count_q[s] + up - down;
 
-    `FBK_ASSERT(CountUnderflowA, rec_done_i && (rec_done_slot_i == s) |-> count_q[s] != '0)
+    `FBK_ASSERT(CountUnderflowA, rec_done_i && (rec_done_slot_i == s) |-> count_q[s] != '0, clk_i, rst_n)
     `FBK_ASSERT(
         CountOverflowA,
-        pri_accept_i && (nxt_slot_q == s) |-> count_q[s] < COUNT_W'((1 << COUNT_W) - NUM_CH))
+        pri_accept_i && (nxt_slot_q == s) |-> count_q[s] < COUNT_W'((1 << COUNT_W) - NUM_CH), clk_i, rst_n)
     `FBK_ASSERT(
         DoneSlotInUseA,
-        rec_done_i && (rec_done_slot_i == s) |-> state_q[s] inside {SLOT_ACTIVE, SLOT_RETIRED})
+        rec_done_i && (rec_done_slot_i == s) |-> state_q[s] inside {SLOT_ACTIVE, SLOT_RETIRED}, clk_i, rst_n)
     `FBK_ASSERT(FreeLegalA,
-                state_q[s] == SLOT_FREE |=> state_q[s] inside {SLOT_FREE, SLOT_COMPUTING})
+                state_q[s] == SLOT_FREE |=> state_q[s] inside {SLOT_FREE, SLOT_COMPUTING}, clk_i, rst_n)
     `FBK_ASSERT(
         ComputingLegalA,
-        state_q[s] == SLOT_COMPUTING |=> state_q[s] inside {SLOT_COMPUTING, SLOT_READY, SLOT_FREE})
+        state_q[s] == SLOT_COMPUTING |=> state_q[s] inside {SLOT_COMPUTING, SLOT_READY, SLOT_FREE}, clk_i, rst_n)
     `FBK_ASSERT(ReadyLegalA,
-                state_q[s] == SLOT_READY |=> state_q[s] inside {SLOT_READY, SLOT_ACTIVE, SLOT_FREE})
+                state_q[s] == SLOT_READY |=> state_q[s] inside {SLOT_READY, SLOT_ACTIVE, SLOT_FREE}, clk_i, rst_n)
     `FBK_ASSERT(ActiveLegalA,
-                state_q[s] == SLOT_ACTIVE |=> state_q[s] inside {SLOT_ACTIVE, SLOT_RETIRED})
+                state_q[s] == SLOT_ACTIVE |=> state_q[s] inside {SLOT_ACTIVE, SLOT_RETIRED}, clk_i, rst_n)
     `FBK_ASSERT(RetiredLegalA,
-                state_q[s] == SLOT_RETIRED |=> state_q[s] inside {SLOT_RETIRED, SLOT_FREE})
+                state_q[s] == SLOT_RETIRED |=> state_q[s] inside {SLOT_RETIRED, SLOT_FREE}, clk_i, rst_n)
     `FBK_ASSERT(ReadyPendingA,
-                state_q[s] == SLOT_READY |-> pend_q && pend_wave_q && (shadow_q == s))
+                state_q[s] == SLOT_READY |-> pend_q && pend_wave_q && (shadow_q == s), clk_i, rst_n)
     `FBK_ASSERT(IdleSlotEmptyA,
-                state_q[s] inside {SLOT_FREE, SLOT_COMPUTING, SLOT_READY} |-> count_q[s] == '0)
-    `FBK_ASSERT(StateKnownA, !$isunknown(state_q[s]))
+                state_q[s] inside {SLOT_FREE, SLOT_COMPUTING, SLOT_READY} |-> count_q[s] == '0, clk_i, rst_n)
+    `FBK_ASSERT(StateKnownA, !$isunknown(state_q[s]), clk_i, rst_n)
   end
 
   // Next active configuration, registered for the ingress
@@ -475,8 +486,8 @@ module fbk_sched
   end
 
   // Control state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= '{default: SLOT_FREE};
       count_q <= '{default: '0};
       act_valid_q <= 1'b0;
@@ -534,41 +545,41 @@ module fbk_sched
   assign wc_cfg_o      = pend_wc_q;
 
   // Assertions
-  `FBK_ASSERT(AcceptNeedsActiveA, pri_accept_i |-> pri_start_i && nxt_valid_o)
-  `FBK_ASSERT(OnePendingA, accept |-> !pend_q)
-  `FBK_ASSERT(NotBothActiveA, !((state_q[0] == SLOT_ACTIVE) && (state_q[1] == SLOT_ACTIVE)))
-  `FBK_ASSERT(ActiveSlotA, act_valid_q |-> state_q[act_slot_q] == SLOT_ACTIVE)
+  `FBK_ASSERT(AcceptNeedsActiveA, pri_accept_i |-> pri_start_i && nxt_valid_o, clk_i, rst_n)
+  `FBK_ASSERT(OnePendingA, accept |-> !pend_q, clk_i, rst_n)
+  `FBK_ASSERT(NotBothActiveA, !((state_q[0] == SLOT_ACTIVE) && (state_q[1] == SLOT_ACTIVE)), clk_i, rst_n)
+  `FBK_ASSERT(ActiveSlotA, act_valid_q |-> state_q[act_slot_q] == SLOT_ACTIVE, clk_i, rst_n)
   `FBK_ASSERT(NoActiveSlotA,
-              !act_valid_q |-> (state_q[0] != SLOT_ACTIVE) && (state_q[1] != SLOT_ACTIVE))
-  `FBK_ASSERT(ShadowSlotA, shadow_q == (act_valid_q && !act_slot_q))
+              !act_valid_q |-> (state_q[0] != SLOT_ACTIVE) && (state_q[1] != SLOT_ACTIVE), clk_i, rst_n)
+  `FBK_ASSERT(ShadowSlotA, shadow_q == (act_valid_q && !act_slot_q), clk_i, rst_n)
   `FBK_ASSERT(PendingWaveA,
-              pend_q && pend_wave_q |-> state_q[shadow_q] inside {SLOT_COMPUTING, SLOT_READY})
+              pend_q && pend_wave_q |-> state_q[shadow_q] inside {SLOT_COMPUTING, SLOT_READY}, clk_i, rst_n)
   `FBK_ASSERT(LiveComputingA,
-              live_q |-> pend_q && pend_wave_q && (state_q[shadow_q] == SLOT_COMPUTING))
-  `FBK_ASSERT(WaveDoneComputingA, wc_done_i |-> state_q[shadow_q] == SLOT_COMPUTING)
+              live_q |-> pend_q && pend_wave_q && (state_q[shadow_q] == SLOT_COMPUTING), clk_i, rst_n)
+  `FBK_ASSERT(WaveDoneComputingA, wc_done_i |-> state_q[shadow_q] == SLOT_COMPUTING, clk_i, rst_n)
   `FBK_ASSERT(NextStableA, !pri_start_i && !cmd_done && !wc_done_i |=> $stable
-                           ({nxt_valid_o, nxt_rs_o, nxt_wc_o, nxt_slot_o}))
-  `FBK_ASSERT(HoldDuringCommitA, cmd_state_q inside {CMD_HOLD, CMD_CHECK, CMD_DECIDE} |-> hold_q)
-  `FBK_ASSERT(HoldOnlyInCommitA, hold_q |-> cmd_state_q != CMD_IDLE)
-  `FBK_ASSERT_KNOWN(NextValidKnownA, nxt_valid_o)
-  `FBK_ASSERT_KNOWN(HoldKnownA, tbl_hold_o)
-  `FBK_ASSERT_KNOWN(StartKnownA, wc_start_o)
-  `FBK_ASSERT_KNOWN(AbortKnownA, wc_abort_o)
-  `FBK_COVER(SwapWaveC, swap && pend_wave_q && act_valid_q)
-  `FBK_COVER(AbortComputingC, wc_abort_o)
-  `FBK_COVER(AbortRaceC, abort_now && pend_q && wc_done_i)
-  `FBK_COVER(CountBothC, pri_accept_i && rec_done_i && (nxt_slot_q == rec_done_slot_i))
+                           ({nxt_valid_o, nxt_rs_o, nxt_wc_o, nxt_slot_o}), clk_i, rst_n)
+  `FBK_ASSERT(HoldDuringCommitA, cmd_state_q inside {CMD_HOLD, CMD_CHECK, CMD_DECIDE} |-> hold_q, clk_i, rst_n)
+  `FBK_ASSERT(HoldOnlyInCommitA, hold_q |-> cmd_state_q != CMD_IDLE, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(NextValidKnownA, nxt_valid_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(HoldKnownA, tbl_hold_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(StartKnownA, wc_start_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(AbortKnownA, wc_abort_o, clk_i, rst_n)
+  `FBK_COVER(SwapWaveC, swap && pend_wave_q && act_valid_q, clk_i, rst_n)
+  `FBK_COVER(AbortComputingC, wc_abort_o, clk_i, rst_n)
+  `FBK_COVER(AbortRaceC, abort_now && pend_q && wc_done_i, clk_i, rst_n)
+  `FBK_COVER(CountBothC, pri_accept_i && rec_done_i && (nxt_slot_q == rec_done_slot_i), clk_i, rst_n)
 
   // Slot ownership and progress
   `FBK_ASSERT(
       RecordSlotA,
-      pri_accept_i |-> state_q[nxt_slot_q] == SLOT_ACTIVE || (swap && state_q[nxt_slot_q] == SLOT_READY))
+      pri_accept_i |-> state_q[nxt_slot_q] == SLOT_ACTIVE || (swap && state_q[nxt_slot_q] == SLOT_READY), clk_i, rst_n)
   `FBK_ASSERT(StartFreeSlotA,
-              wc_start_q |-> state_q[shadow_q] == SLOT_COMPUTING && count_q[shadow_q] == '0)
+              wc_start_q |-> state_q[shadow_q] == SLOT_COMPUTING && count_q[shadow_q] == '0, clk_i, rst_n)
 
   for (genvar s = 0; s < 2; s++) begin : g_progress
     `FBK_ASSERT(RetiredFreedA,
-                state_q[s] == SLOT_RETIRED && count_q[s] == '0 |=> state_q[s] == SLOT_FREE)
+                state_q[s] == SLOT_RETIRED && count_q[s] == '0 |=> state_q[s] == SLOT_FREE, clk_i, rst_n)
   end
 
 `ifdef FBK_ASSERTIONS_ON
@@ -580,8 +591,8 @@ module fbk_sched
   logic wave_aborted_q;
   logic aborted_end;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       commit_wait_q <= '0;
     end else if (!cmd_valid || cmd_done) begin
       commit_wait_q <= '0;
@@ -591,8 +602,8 @@ module fbk_sched
   end
 
   // An aborted computation never makes its slot READY
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wave_aborted_q <= 1'b0;
     end else if (wc_start_q || wc_done_i) begin
       wave_aborted_q <= 1'b0;
@@ -601,10 +612,10 @@ module fbk_sched
     end
   end
 
-  `FBK_ASSERT(CommitAnsweredA, 32'(commit_wait_q) < COMMIT_BOUND)
+  `FBK_ASSERT(CommitAnsweredA, 32'(commit_wait_q) < COMMIT_BOUND, clk_i, rst_n)
   assign aborted_end = wc_done_i && (wave_aborted_q || wc_abort_q);
 
-  `FBK_ASSERT(AbortFreesA, aborted_end |=> state_q[$past(shadow_q)] == SLOT_FREE)
+  `FBK_ASSERT(AbortFreesA, aborted_end |=> state_q[$past(shadow_q)] == SLOT_FREE, clk_i, rst_n)
 `endif
 
 endmodule

@@ -172,6 +172,7 @@ module fbk_spec_buf
           .WIDTH(WORD_W)
       ) u_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (land_hit || pass_hit || read_hit),
           .we_i   (land_hit || (pass_hit && pass_we_i)),
           .addr_i (land_hit ? wr_row_i : (pass_hit ? pass_row : rd_row)),

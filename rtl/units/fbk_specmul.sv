@@ -6,7 +6,7 @@
 // mantissa rounding. The waveform frame uses the same pipeline with Y = 2^6.
 `include "fbk_assert.svh"
 
-// The assertions sample rst_ni in their disable condition, which lint takes
+// The assertions sample rst_n in their disable condition, which lint takes
 // for synchronous use of an asynchronous reset.
 /* verilator lint_off SYNCASYNCNET */
 module fbk_specmul
@@ -46,6 +46,17 @@ module fbk_specmul
     output cpx_inv_t   inv_data_o,
     output inv_frame_t inv_frame_o
 );
+
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned SH_W = 7;
@@ -156,7 +167,7 @@ module fbk_specmul
       .SH_W(SH_W)
   ) u_plan_ch (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .en_i     (adv_i),
       .start_i  (spec_take_o),
       .clear_i  (start_frame && pick_ch),
@@ -192,7 +203,7 @@ module fbk_specmul
       .SH_W(SH_W)
   ) u_plan_wf (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .en_i     (adv_i),
       .start_i  (wf_plan_start),
       .clear_i  (wf_plan_clear),
@@ -216,8 +227,8 @@ module fbk_specmul
   end
 
   // Waiting time of the waveform frame, in adv cycles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wf_taken_q <= 1'b0;
       wf_wait_q  <= '0;
       urgent_q   <= 1'b0;
@@ -296,8 +307,8 @@ module fbk_specmul
   end
 
   // The inverse reads its size from the header, so the header is reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       hdr_q[0] <= '0;
       hdr_q[1] <= '0;
     end else if (start_frame) begin
@@ -309,8 +320,8 @@ module fbk_specmul
   assign last_word = active_q && (w_q == last_w_q);
   assign issue     = adv_i && active_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q    <= 1'b0;
       wave_q      <= 1'b0;
       slot_q      <= 1'b0;
@@ -359,8 +370,8 @@ module fbk_specmul
   assign spec_done_o    = issue && !wave_q && last_word;
 
   // Word tags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int s = 1; s <= LAT; s++) begin
         vld_q[s] <= 1'b0;
         sof_q[s] <= 1'b0;
@@ -398,8 +409,8 @@ module fbk_specmul
   assign rep_pop  = adv_i && vld_q[ST_RAM];
   assign rep_head = (rep_count_q == '0) ? rep_rd_data_i : rep_buf_q[rep_rd_q];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rep_wait_q  <= '0;
       rep_wr_q    <= 1'b0;
       rep_rd_q    <= 1'b0;
@@ -419,8 +430,8 @@ module fbk_specmul
     if (adv_i) spec_wait_q <= spec_rd_data_i;
   end
 
-  `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop))
-  `FBK_ASSERT(a_rep_buf_data, rep_pop |-> rep_count_q != '0 || rep_push)
+  `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop), clk_i, rst_n)
+  `FBK_ASSERT(a_rep_buf_data, rep_pop |-> rep_count_q != '0 || rep_push, clk_i, rst_n)
 
   // Stage A1: stored spectrum shift, and the frame input Y
   logic                    a1_wave;
@@ -572,8 +583,8 @@ module fbk_specmul
   logic [INV_MAX_LOG2:0] left_q;
   localparam logic signed [V_W:0] PM_MAX = (V_W + 1)'(1 << MANT_PEAK_LOG2);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       taken_q <= '0;
       left_q  <= '0;
     end else begin
@@ -583,24 +594,24 @@ module fbk_specmul
     end
   end
 
-  `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o)
-  `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2)
-  `FBK_ASSERT(a_frame_contiguous, adv_i && left_q != '0 |-> inv_valid_o && !inv_sof_o)
-  `FBK_ASSERT(a_frame_starts, adv_i && inv_valid_o && left_q == '0 |-> inv_sof_o)
+  `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o, clk_i, rst_n)
+  `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_contiguous, adv_i && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_starts, adv_i && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
   `FBK_ASSERT(
       a_mant_range,
-      adv_i && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX)
+      adv_i && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
 `endif
-  `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i)
-  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_i)
-  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_i)
-  `FBK_ASSERT(a_wf_start_req, wf_start_o |-> wf_req_i && wf_done)
-  `FBK_ASSERT(a_one_pick, !(pick_wave && pick_ch))
-  `FBK_ASSERT(a_wf_plan_sh, wf_done |-> wf_sh == '0)
-  `FBK_ASSERT(a_exp_range, ch_done |-> ch_exp >= -12'sd256 && ch_exp <= 12'sd255)
-  `FBK_ASSERT(a_spec_done_last, spec_done_o |-> active_q && !wave_q)
-  `FBK_ASSERT_KNOWN(a_known_valid, inv_valid_o)
-  `FBK_ASSERT_KNOWN(a_known_take, spec_take_o)
-  `FBK_ASSERT_KNOWN(a_known_wf_start, wf_start_o)
+  `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i, clk_i, rst_n)
+  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_i, clk_i, rst_n)
+  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_i, clk_i, rst_n)
+  `FBK_ASSERT(a_wf_start_req, wf_start_o |-> wf_req_i && wf_done, clk_i, rst_n)
+  `FBK_ASSERT(a_one_pick, !(pick_wave && pick_ch), clk_i, rst_n)
+  `FBK_ASSERT(a_wf_plan_sh, wf_done |-> wf_sh == '0, clk_i, rst_n)
+  `FBK_ASSERT(a_exp_range, ch_done |-> ch_exp >= -12'sd256 && ch_exp <= 12'sd255, clk_i, rst_n)
+  `FBK_ASSERT(a_spec_done_last, spec_done_o |-> active_q && !wave_q, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_known_valid, inv_valid_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_known_take, spec_take_o, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_known_wf_start, wf_start_o, clk_i, rst_n)
 
 endmodule

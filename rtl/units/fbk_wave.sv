@@ -76,6 +76,17 @@ module fbk_wave
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Unit reset stage
+  logic rst_n;
+
+  fbk_rst_sync #(
+      .STAGES(RST_UNIT_STAGES)
+  ) u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "fbk_assert.svh"
 
   localparam int unsigned PK_W = INV_W;
@@ -116,7 +127,7 @@ module fbk_wave
 
   fbk_tbl_port u_tbl_port (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .s_axi_awid_i   (s_axi_awid_i),
       .s_axi_awaddr_i (s_axi_awaddr_i),
       .s_axi_awlen_i  (s_axi_awlen_i),
@@ -177,7 +188,7 @@ module fbk_wave
 
   fbk_wave_prepass u_prepass (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .start_i    (pre_start_q),
       .abort_i    (pre_abort),
       .len_i      (cfg_q.l_u),
@@ -205,7 +216,7 @@ module fbk_wave
 
   fbk_rsqrt u_rsqrt (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .start_i (root_start),
       .energy_i(energy),
       .u_log2_i(cfg_q.u_log2),
@@ -234,8 +245,8 @@ module fbk_wave
   assign mag_re  = magnitude(inv_data_i.re);
   assign mag_im  = magnitude(inv_data_i.im);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wb_count_q <= '0;
       mag_valid_q <= 1'b0;
       pk_q <= '0;
@@ -272,7 +283,7 @@ module fbk_wave
 
   fbk_wave_postpass u_postpass (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .start_i     (post_start_q),
       .abort_i     (post_abort),
       .nfft_log2_i (cfg_q.nfft_log2),
@@ -288,8 +299,8 @@ module fbk_wave
   );
 
   // Sequence
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= ST_IDLE;
       slot_q <= 1'b0;
       cfg_q <= '0;
@@ -446,7 +457,7 @@ module fbk_wave
   for (genvar s = 0; s < 2; s++) begin : g_slot
     fbk_wave_slot u_slot (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (rst_n),
         .state_i       (slot_state_i[s]),
         .tbl_en_i      (tbl_wr_en && (tbl_wr_slot == 1'(s))),
         .tbl_gain_i    (tbl_wr_gain),
@@ -472,8 +483,8 @@ module fbk_wave
   end
 
   // Read selects follow the enables, a cycle later for the two-cycle RAMs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rep_sel_q <= 1'b0;
       fold_sel_q <= 1'b0;
       gain_sel_q <= 1'b0;
@@ -498,21 +509,21 @@ module fbk_wave
   assign pass_rdata = rep_rdata[slot_q];
 
   // Assertions
-  `FBK_ASSERT(a_start_idle, wc_start_i |-> state_q == ST_IDLE)
-  `FBK_ASSERT(a_one_done, wc_done_o |-> state_q == ST_IDLE && $past(state_q) != ST_IDLE)
-  `FBK_ASSERT(a_req_computing, wf_req_o |-> slot_state_i[wf_slot_o] == SLOT_COMPUTING)
-  `FBK_ASSERT(a_wf_start_on_req, wf_start_i |-> wf_req_o)
+  `FBK_ASSERT(a_start_idle, wc_start_i |-> state_q == ST_IDLE, clk_i, rst_n)
+  `FBK_ASSERT(a_one_done, wc_done_o |-> state_q == ST_IDLE && $past(state_q) != ST_IDLE, clk_i, rst_n)
+  `FBK_ASSERT(a_req_computing, wf_req_o |-> slot_state_i[wf_slot_o] == SLOT_COMPUTING, clk_i, rst_n)
+  `FBK_ASSERT(a_wf_start_on_req, wf_start_i |-> wf_req_o, clk_i, rst_n)
   `FBK_ASSERT(a_req_hold, wf_req_o && !wf_start_i && !wc_abort_i |=> wf_req_o && $stable
-                          ({wf_slot_o, wf_pb_o, wf_sb_o}))
+                          ({wf_slot_o, wf_pb_o, wf_sb_o}), clk_i, rst_n)
   `FBK_ASSERT(a_wave_word_in_frame,
-              inv_valid_i && adv_i && inv_frame_i.wave |-> state_q == ST_FRAME)
-  `FBK_ASSERT(a_wb_in_range, wb_fire |-> wb_addr < size_q)
-  `FBK_ASSERT(a_pass_single, $onehot0({pre_ram_en, wb_we, post_ram_en}))
-  `FBK_ASSERT(a_pass_computing, pass_en |-> slot_state_i[slot_q] == SLOT_COMPUTING)
+              inv_valid_i && adv_i && inv_frame_i.wave |-> state_q == ST_FRAME, clk_i, rst_n)
+  `FBK_ASSERT(a_wb_in_range, wb_fire |-> wb_addr < size_q, clk_i, rst_n)
+  `FBK_ASSERT(a_pass_single, $onehot0({pre_ram_en, wb_we, post_ram_en}), clk_i, rst_n)
+  `FBK_ASSERT(a_pass_computing, pass_en |-> slot_state_i[slot_q] == SLOT_COMPUTING, clk_i, rst_n)
   `FBK_ASSERT(a_gain_read_no_write,
-              gain_rd_en_i |-> !(tbl_wr_en && tbl_wr_gain && tbl_wr_slot == gain_rd_slot_i))
+              gain_rd_en_i |-> !(tbl_wr_en && tbl_wr_gain && tbl_wr_slot == gain_rd_slot_i), clk_i, rst_n)
   `FBK_ASSERT(a_result_cause,
-              wc_done_o |-> wc_result_o inside {CAUSE_NONE, CAUSE_ZERO_ENERGY, CAUSE_ABORTED})
+              wc_done_o |-> wc_result_o inside {CAUSE_NONE, CAUSE_ZERO_ENERGY, CAUSE_ABORTED}, clk_i, rst_n)
 
   // Published values hold while a slot is in use. The check is written once per slot rather than in a
   // generate loop because Verilator keeps a single $past register per module for a $past inside such a
@@ -526,26 +537,26 @@ module fbk_wave
     assign info_now[s] = slot_info_o[s];
   end
 
-  `FBK_ASSERT(a_info_stable_0, info_in_use[0] && $past(info_in_use[0]) |-> $stable(info_now[0]))
-  `FBK_ASSERT(a_info_stable_1, info_in_use[1] && $past(info_in_use[1]) |-> $stable(info_now[1]))
+  `FBK_ASSERT(a_info_stable_0, info_in_use[0] && $past(info_in_use[0]) |-> $stable(info_now[0]), clk_i, rst_n)
+  `FBK_ASSERT(a_info_stable_1, info_in_use[1] && $past(info_in_use[1]) |-> $stable(info_now[1]), clk_i, rst_n)
 `endif
 
-  `FBK_ASSERT_KNOWN(a_known, {wc_done_o, wf_req_o, s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o})
-  `FBK_COVER(c_abort_in_frame, state_q == ST_FRAME && wc_abort_i)
-  `FBK_COVER(c_abort_in_post, state_q == ST_POST && wc_abort_i)
-  `FBK_ASSERT(a_pre_done_in_phase, pre_done |-> state_q == ST_PRE)
-  `FBK_ASSERT(a_post_done_in_phase, post_done |-> state_q == ST_POST)
-  `FBK_COVER(c_zero_energy, wc_done_o && wc_result_o == CAUSE_ZERO_ENERGY)
+  `FBK_ASSERT_KNOWN(a_known, {wc_done_o, wf_req_o, s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o}, clk_i, rst_n)
+  `FBK_COVER(c_abort_in_frame, state_q == ST_FRAME && wc_abort_i, clk_i, rst_n)
+  `FBK_COVER(c_abort_in_post, state_q == ST_POST && wc_abort_i, clk_i, rst_n)
+  `FBK_ASSERT(a_pre_done_in_phase, pre_done |-> state_q == ST_PRE, clk_i, rst_n)
+  `FBK_ASSERT(a_post_done_in_phase, post_done |-> state_q == ST_POST, clk_i, rst_n)
+  `FBK_COVER(c_zero_energy, wc_done_o && wc_result_o == CAUSE_ZERO_ENERGY, clk_i, rst_n)
 
   // Slot writes of a computation
-  `FBK_ASSERT(a_fold_computing, fold_we |-> slot_state_i[slot_q] == SLOT_COMPUTING)
+  `FBK_ASSERT(a_fold_computing, fold_we |-> slot_state_i[slot_q] == SLOT_COMPUTING, clk_i, rst_n)
 
 `ifdef FBK_ASSERTIONS_ON
   // Nothing is written to the slot once its computation is aborted
   logic abort_seen_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       abort_seen_q <= 1'b0;
     end else if (wc_start_i) begin
       abort_seen_q <= 1'b0;
@@ -554,7 +565,7 @@ module fbk_wave
     end
   end
 
-  `FBK_ASSERT(a_no_write_after_abort, abort_seen_q |-> !(pass_en && pass_we) && !fold_we)
+  `FBK_ASSERT(a_no_write_after_abort, abort_seen_q |-> !(pass_en && pass_we) && !fold_we, clk_i, rst_n)
 `endif
 
 endmodule

@@ -76,6 +76,7 @@ module fbk_wave_slot
       .GROUP_ROWS(REP_GROUP_ROWS)
   ) u_rep_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (rep_en),
       .we_i   (rep_we),
       .addr_i (rep_addr),
@@ -94,6 +95,7 @@ module fbk_wave_slot
       .GROUP_ROWS(GAIN_GROUP_ROWS)
   ) u_gain_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (tbl_gain || gain_rd_en_i),
       .we_i   (tbl_gain),
       .addr_i (tbl_gain ? tbl_addr_i[GAIN_ADDR_W-1:0] : gain_rd_addr_i),
@@ -107,6 +109,7 @@ module fbk_wave_slot
       .WIDTH($bits(fold_t))
   ) u_fold_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (fold_we_i || fold_rd_en_i),
       .we_i   (fold_we_i),
       .addr_i (fold_we_i ? fold_waddr_i : fold_rd_addr_i),
