@@ -224,6 +224,31 @@ that swaps
 ABORT as a computation ends           The slot returns to FREE
 ====================================  ==========================================
 
+Swap and status timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Here cycle n is the clock period that ends with rising edge n of ``clk_i``. A
+transfer in cycle n has its valid and ready high at edge n, and an output in
+cycle n is its value at edge n. Take cycle R as the first cycle in which
+``irq_o`` shows SHADOW_READY for a slot that has just become READY (with
+SHADOW_READY enabled and no other enabled bit set). The slot is READY in
+STATUS from the same edge that sets the bit.
+
+A PRI whose TUSER beat is in cycle t makes the pending set and the READY slot
+active when t >= R − 1, and runs on the old active set when t <= R − 2. The
+beat one cycle before ``irq_o`` rises therefore already switches. For
+example, with ``irq_o`` first high in cycle 1,000, a TUSER beat in cycle 998
+uses the old slot and one in cycle 999 the new slot.
+
+A PRI start with its TUSER beat in cycle t changes STATUS (ACTIVE_SLOT, both
+slot states and PENDING) at edge t + 1, and SWAP_DONE shows in
+IRQ_STATUS and ``irq_o`` from cycle t + 2. A STATUS read returns the state
+that held during its first access cycle, so a read whose PREADY is high in
+cycle t + 3 or later shows the start, and one that completes in cycle t + 2 or
+earlier shows the state from before it. In the same way a read that completes
+in cycle R shows the slot still COMPUTING, and one that completes in cycle
+R + 1 or later shows it READY.
+
 Table port
 ----------
 
