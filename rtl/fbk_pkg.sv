@@ -26,6 +26,9 @@ package fbk_pkg;
   // Reset stage of every unit, behind the top's two-stage synchronizer
   localparam int unsigned RST_UNIT_STAGES = 1;
 
+  // Register levels from the stall root in egress to the leaves in every unit
+  localparam int unsigned ADV_TREE_DEPTH = 1;
+
   // Number formats
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned FWD_W = 29;

@@ -90,6 +90,7 @@ module tb;
   logic       clk;
   logic       rst_n;
   logic       adv;
+  logic       adv_root;
   logic       in_valid;
   logic       in_sof;
   cpx_inv_t   in_data;
@@ -103,7 +104,7 @@ module tb;
   fbk_inv dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
-    .adv_i       (adv),
+    .adv_i       (adv_root),
     .in_valid_i  (in_valid),
     .in_sof_i    (in_sof),
     .in_data_i   (in_data),
@@ -148,7 +149,12 @@ module tb;
   end
 
   // Stall pattern, as egress would drive it
-  always @(posedge clk) adv <= ($urandom_range(0, 99) < adv_pct);
+  // The unit registers adv_i once into its stall leaves, so the root is drawn one cycle ahead and adv is
+  // the value the unit acts on
+  always @(posedge clk) begin
+    adv_root <= ($urandom_range(0, 99) < adv_pct);
+    adv <= adv_root;
+  end
 
   // Input side: every change follows a cycle with adv high, as the multiplier stalls too
   task automatic put_word(bit valid, bit sof, cpx_inv_t data, inv_frame_t frame);
@@ -329,6 +335,7 @@ module tb;
     latency_set = 1'b0;
     adv_pct = 100;
     adv = 1'b0;
+    adv_root = 1'b0;
     abort_cycle = CYCLE_LIMIT;
     bubble_max = 0;
     last_adv = 1'b0;

@@ -59,9 +59,9 @@ module fbk_egress
   localparam int unsigned GAIN_STAGES = 7;
   localparam int unsigned PIPE_STAGES = GAIN_STAGES + 2;
   // Words that can still be pushed after a cycle that sees the FIFO level: the
-  // pipeline contents, the word taken in that cycle and the one taken while
-  // the lowered adv is still on its way
-  localparam int unsigned IN_FLIGHT = PIPE_STAGES + 2;
+  // pipeline contents, the word taken in that cycle and those taken while the
+  // lowered adv is still on its way through the root and the leaves
+  localparam int unsigned IN_FLIGHT = PIPE_STAGES + 2 + ADV_TREE_DEPTH;
 
   typedef struct packed {
     logic             emit;
@@ -82,6 +82,7 @@ module fbk_egress
     logic [OUT_W-1:0] i;
   } beat_t;
 
+  logic adv_root_q;
   logic adv_q;
   logic take;
   logic [IDX_W-1:0] bin_count_q;
@@ -286,13 +287,18 @@ module fbk_egress
   // the FIFO's data words are not reset
   assign m_axis_tlast_o  = m_axis_tvalid_o && pop_beat.last;
 
-  // Stall
+  // Stall root and this unit's leaf
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) adv_q <= 1'b0;
-    else adv_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
+    if (!rst_n) begin
+      adv_root_q <= 1'b0;
+      adv_q <= 1'b0;
+    end else begin
+      adv_root_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
+      adv_q <= adv_root_q;
+    end
   end
 
-  assign adv_o = adv_q;
+  assign adv_o = adv_root_q;
 
   // Assertions
   `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_n)

@@ -32,6 +32,14 @@ module fbk_inv
       .rst_no(rst_n)
   );
 
+  // Stall leaf, one register level behind the root in egress
+  logic adv_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= 1'b0;
+    else adv_q <= adv_i;
+  end
+
   `include "fbk_assert.svh"
 
   localparam int unsigned MUL_STAGES = 3;
@@ -78,7 +86,7 @@ module fbk_inv
       in_sof_q   <= 1'b0;
       n_log2_q   <= '0;
       shift_q    <= '0;
-    end else if (adv_i) begin
+    end else if (adv_q) begin
       in_valid_q <= in_valid_i;
       in_sof_q   <= in_valid_i && in_sof_i;
       if (in_valid_i && in_sof_i) begin
@@ -89,7 +97,7 @@ module fbk_inv
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) in_data_q <= in_data_i;
+    if (adv_q) in_data_q <= in_data_i;
   end
 
   fbk_sdf_pipe #(
@@ -100,7 +108,7 @@ module fbk_inv
   ) u_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .en_i        (adv_i),
+      .en_i        (adv_q),
       .in_valid_i  (in_valid_q),
       .in_sof_i    (in_sof_q),
       .in_n_log2_i (n_log2_q),
@@ -124,7 +132,7 @@ module fbk_inv
       out_sof_q    <= 1'b0;
       out_eof_q    <= 1'b0;
       out_n_log2_q <= '0;
-    end else if (adv_i) begin
+    end else if (adv_q) begin
       if (pipe_valid) count_q <= pos + 1'b1;
       out_valid_q  <= pipe_valid;
       out_sof_q    <= pipe_sof;
@@ -134,7 +142,7 @@ module fbk_inv
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) out_data_q <= pipe_data;
+    if (adv_q) out_data_q <= pipe_data;
   end
 
   assign out_valid_o = out_valid_q;
@@ -144,8 +152,8 @@ module fbk_inv
 
   // Frame headers in flight. The head moves to the output register with the
   // first word of its frame, so the output only changes on adv cycles.
-  assign header_push = adv_i && in_valid_i && in_sof_i;
-  assign header_pop  = adv_i && pipe_sof;
+  assign header_push = adv_q && in_valid_i && in_sof_i;
+  assign header_pop  = adv_q && pipe_sof;
 
   fbk_fifo #(
       .WIDTH(HEADER_W),
@@ -178,7 +186,7 @@ module fbk_inv
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       in_left_q <= '0;
-    end else if (adv_i && in_valid_i) begin
+    end else if (adv_q && in_valid_i) begin
       in_left_q <= in_sof_i ? (POS_W'(1) << in_frame_i.n_log2) - 1'b1 : in_left_q - 1'b1;
     end
   end
@@ -189,7 +197,7 @@ module fbk_inv
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       out_open_q <= 1'b0;
-    end else if (adv_i && out_valid_q) begin
+    end else if (adv_q && out_valid_q) begin
       out_open_q <= !out_eof_q;
     end
   end
@@ -204,18 +212,18 @@ module fbk_inv
   // Input framing
   `FBK_ASSERT(
       a_in_size,
-      adv_i && in_valid_i && in_sof_i |-> 32'(in_frame_i.n_log2) inside {[NFFT_MIN_LOG2 : INV_MAX_LOG2]}, clk_i, rst_n)
-  `FBK_ASSERT(a_in_sof_at_start, adv_i && in_valid_i |-> in_sof_i == (in_left_q == '0), clk_i, rst_n)
-  `FBK_ASSERT(a_in_contiguous, adv_i && in_left_q != '0 |-> in_valid_i, clk_i, rst_n)
+      adv_q && in_valid_i && in_sof_i |-> 32'(in_frame_i.n_log2) inside {[NFFT_MIN_LOG2 : INV_MAX_LOG2]}, clk_i, rst_n)
+  `FBK_ASSERT(a_in_sof_at_start, adv_q && in_valid_i |-> in_sof_i == (in_left_q == '0), clk_i, rst_n)
+  `FBK_ASSERT(a_in_contiguous, adv_q && in_left_q != '0 |-> in_valid_i, clk_i, rst_n)
 
   // Output framing
   `FBK_ASSERT(a_out_sof_at_start, out_valid_o |-> out_sof_o == !out_open_q, clk_i, rst_n)
-  `FBK_ASSERT(a_out_contiguous, adv_i && out_open_q |-> out_valid_o, clk_i, rst_n)
+  `FBK_ASSERT(a_out_contiguous, adv_q && out_open_q |-> out_valid_o, clk_i, rst_n)
   `FBK_ASSERT(a_out_eof_is_valid, out_eof_o |-> out_valid_o, clk_i, rst_n)
   `FBK_ASSERT(a_out_sof_is_valid, out_sof_o |-> out_valid_o, clk_i, rst_n)
 
   // Known values
-  `FBK_ASSERT_KNOWN(a_adv_known, adv_i, clk_i, rst_n)
+  `FBK_ASSERT_KNOWN(a_adv_known, adv_q, clk_i, rst_n)
   `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_n)
   `FBK_ASSERT(a_in_known, in_valid_i |-> !$isunknown({in_sof_i, in_data_i}), clk_i, rst_n)
   `FBK_ASSERT(a_in_frame_known, in_valid_i && in_sof_i |-> !$isunknown(in_frame_i), clk_i, rst_n)
@@ -224,8 +232,8 @@ module fbk_inv
 
   // Frames of different sizes back to back, stalls inside a frame
   `FBK_COVER(c_size_change_back_to_back,
-             adv_i && in_valid_i && in_sof_i && in_valid_q && in_frame_i.n_log2 != n_log2_q, clk_i, rst_n)
-  `FBK_COVER(c_stall_in_frame, out_open_q && !adv_i, clk_i, rst_n)
+             adv_q && in_valid_i && in_sof_i && in_valid_q && in_frame_i.n_log2 != n_log2_q, clk_i, rst_n)
+  `FBK_COVER(c_stall_in_frame, out_open_q && !adv_q, clk_i, rst_n)
   `FBK_COVER(c_many_frames_in_flight, 32'(header_level) >= HEADER_DEPTH / 2, clk_i, rst_n)
 
   // Shift bits left for stages past the last one are all used up

@@ -57,6 +57,14 @@ module fbk_specmul
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
+
+  // Stall leaf, one register level behind the root in egress
+  logic adv_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= 1'b0;
+    else adv_q <= adv_i;
+  end
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned SH_W = 7;
@@ -160,7 +168,7 @@ module fbk_specmul
 
   // Channel planning
   assign ch_idle     = !ch_busy && !ch_done;
-  assign spec_take_o = adv_i && spec_valid_i && ch_idle;
+  assign spec_take_o = adv_q && spec_valid_i && ch_idle;
   assign take_info   = slot_info_i[spec_desc_i.slot];
 
   fbk_scale_plan #(
@@ -168,7 +176,7 @@ module fbk_specmul
   ) u_plan_ch (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_i),
+      .en_i     (adv_q),
       .start_i  (spec_take_o),
       .clear_i  (start_frame && pick_ch),
       .peak_i   (spec_stats_i.peak),
@@ -196,7 +204,7 @@ module fbk_specmul
   // Waveform planning. A dropped request clears the plan in any cycle, so a
   // later request never finds a stale one.
   assign wf_req_cfg    = slot_info_i[wf_slot_i].cfg;
-  assign wf_plan_start = adv_i && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
+  assign wf_plan_start = adv_q && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
   assign wf_plan_clear = !wf_req_i || (start_frame && pick_wave);
 
   fbk_scale_plan #(
@@ -204,7 +212,7 @@ module fbk_specmul
   ) u_plan_wf (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_i),
+      .en_i     (adv_q),
       .start_i  (wf_plan_start),
       .clear_i  (wf_plan_clear),
       .peak_i   (wf_pb_i),
@@ -239,13 +247,13 @@ module fbk_specmul
         wf_taken_q <= 1'b0;
         wf_wait_q  <= '0;
         urgent_q   <= 1'b0;
-      end else if (adv_i) begin
+      end else if (adv_q) begin
         if (start_frame && pick_wave) wf_taken_q <= 1'b1;
         if (!wf_taken_q && wf_wait_q != '1) wf_wait_q <= wf_wait_q + 1'b1;
         urgent_q <= wf_wait_q >= {pri_cyc_q, 1'b0};
       end
       if (spec_take_o) pri_cyc_q <= spec_desc_i.rs.pri_cycles;
-      if (adv_i && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
+      if (adv_q && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
     end
   end
 
@@ -258,7 +266,7 @@ module fbk_specmul
   assign wave_window = last_word && !wave_q && last_lip_q;
   assign pick_wave  = wf_done && wf_req_i && (urgent_q || (!ch_pending && wave_window));
   assign pick_ch = ch_done && !pick_wave;
-  assign start_frame = adv_i && boundary && (pick_wave || pick_ch);
+  assign start_frame = adv_q && boundary && (pick_wave || pick_ch);
   assign wf_start_o = start_frame && pick_wave;
 
   // Frame header and parameters of the next frame
@@ -318,7 +326,7 @@ module fbk_specmul
 
   // Streamer
   assign last_word = active_q && (w_q == last_w_q);
-  assign issue     = adv_i && active_q;
+  assign issue     = adv_q && active_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +340,7 @@ module fbk_specmul
       j_q         <= '0;
       spec_mask_q <= '0;
       lu_q        <= '0;
-    end else if (adv_i) begin
+    end else if (adv_q) begin
       if (start_frame) begin
         active_q <= 1'b1;
         id_q     <= !id_q;
@@ -378,7 +386,7 @@ module fbk_specmul
         tag_q[s] <= 1'b0;
       end
       zero_q <= 1'b0;
-    end else if (adv_i) begin
+    end else if (adv_q) begin
       vld_q[1] <= active_q;
       sof_q[1] <= active_q && (w_q == '0);
       tag_q[1] <= id_q;
@@ -406,7 +414,7 @@ module fbk_specmul
   logic           zero_wait_q;
 
   assign rep_push = rep_wait_q[1];
-  assign rep_pop  = adv_i && vld_q[ST_RAM];
+  assign rep_pop  = adv_q && vld_q[ST_RAM];
   assign rep_head = (rep_count_q == '0) ? rep_rd_data_i : rep_buf_q[rep_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -421,13 +429,13 @@ module fbk_specmul
       rep_count_q <= rep_count_q + 2'(rep_push) - 2'(rep_pop);
       if (rep_push) rep_wr_q <= !rep_wr_q;
       if (rep_pop) rep_rd_q <= !rep_rd_q;
-      if (adv_i) zero_wait_q <= zero_q;
+      if (adv_q) zero_wait_q <= zero_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rep_push) rep_buf_q[rep_wr_q] <= rep_rd_data_i;
-    if (adv_i) spec_wait_q <= spec_rd_data_i;
+    if (adv_q) spec_wait_q <= spec_rd_data_i;
   end
 
   `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop), clk_i, rst_n)
@@ -451,7 +459,7 @@ module fbk_specmul
   assign rep_im  = rep_head.im;
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (adv_q) begin
       a1_re_q <= a1_left ? V_W'(rep_re <<< a1_amt) : V_W'(rep_re >>> a1_amt);
       a1_im_q <= a1_left ? V_W'(rep_im <<< a1_amt) : V_W'(rep_im >>> a1_amt);
       if (a1_wave) begin
@@ -480,7 +488,7 @@ module fbk_specmul
                              : (V_W + 1)'(a1_im_q) + (V_W + 1)'(1);
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (adv_q) begin
       a2_re_q <= AST_W'(a2_re_sum >>> 1);
       a2_im_q <= AST_W'(a2_im_sum >>> 1);
       y2_re_q <= y1_re_q;
@@ -498,7 +506,7 @@ module fbk_specmul
       .MUL_STAGES(MUL_STAGES)
   ) u_cmul (
       .clk_i (clk_i),
-      .en_i  (adv_i),
+      .en_i  (adv_q),
       .x_re_i(y2_re_q),
       .x_im_i(y2_im_q),
       .y_re_i(a2_re_q),
@@ -520,7 +528,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_re (
       .clk_i(clk_i),
-      .en_i (adv_i),
+      .en_i (adv_q),
       .a_i  (cp_re),
       .b_i  (gm_op),
       .p_o  (prod_re)
@@ -532,7 +540,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_im (
       .clk_i(clk_i),
-      .en_i (adv_i),
+      .en_i (adv_q),
       .a_i  (cp_im),
       .b_i  (gm_op),
       .p_o  (prod_im)
@@ -549,7 +557,7 @@ module fbk_specmul
   assign p1_amt  = prm_sh_amt_q[tag_q[ST_GM]];
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (adv_q) begin
       p1_re_q <= p1_left ? V_W'(prod_re <<< 1) : V_W'(prod_re >>> p1_amt);
       p1_im_q <= p1_left ? V_W'(prod_im <<< 1) : V_W'(prod_im >>> p1_amt);
     end
@@ -567,7 +575,7 @@ module fbk_specmul
   assign pm_im     = pm_im_sum >>> 1;
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (adv_q) begin
       inv_data_o.re <= INV_W'(pm_re);
       inv_data_o.im <= INV_W'(pm_im);
     end
@@ -589,22 +597,22 @@ module fbk_specmul
       left_q  <= '0;
     end else begin
       taken_q <= taken_q + PEND_W'(spec_take_o) - PEND_W'(spec_done_o);
-      if (adv_i && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
-      else if (adv_i && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
+      if (adv_q && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
+      else if (adv_q && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
     end
   end
 
   `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o, clk_i, rst_n)
   `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_contiguous, adv_i && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_starts, adv_i && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_contiguous, adv_q && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_starts, adv_q && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
   `FBK_ASSERT(
       a_mant_range,
-      adv_i && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
+      adv_q && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
 `endif
   `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i, clk_i, rst_n)
-  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_i, clk_i, rst_n)
-  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_i, clk_i, rst_n)
+  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q, clk_i, rst_n)
+  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q, clk_i, rst_n)
   `FBK_ASSERT(a_wf_start_req, wf_start_o |-> wf_req_i && wf_done, clk_i, rst_n)
   `FBK_ASSERT(a_one_pick, !(pick_wave && pick_ch), clk_i, rst_n)
   `FBK_ASSERT(a_wf_plan_sh, wf_done |-> wf_sh == '0, clk_i, rst_n)

@@ -87,6 +87,14 @@ module fbk_wave
       .rst_no(rst_n)
   );
 
+  // Stall leaf, one register level behind the root in egress
+  logic adv_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= 1'b0;
+    else adv_q <= adv_i;
+  end
+
   `include "fbk_assert.svh"
 
   localparam int unsigned PK_W = INV_W;
@@ -239,7 +247,7 @@ module fbk_wave
   logic [PK_W-1:0] mag_re;
   logic [PK_W-1:0] mag_im;
 
-  assign wb_fire = (state_q == ST_FRAME) && inv_valid_i && adv_i && inv_frame_i.wave;
+  assign wb_fire = (state_q == ST_FRAME) && inv_valid_i && adv_q && inv_frame_i.wave;
   assign wb_we   = wb_fire && !frame_abort_q && !wc_abort_i;
   assign wb_addr = inv_sof_i ? '0 : wb_count_q;
   assign mag_re  = magnitude(inv_data_i.re);
@@ -516,7 +524,7 @@ module fbk_wave
   `FBK_ASSERT(a_req_hold, wf_req_o && !wf_start_i && !wc_abort_i |=> wf_req_o && $stable
                           ({wf_slot_o, wf_pb_o, wf_sb_o}), clk_i, rst_n)
   `FBK_ASSERT(a_wave_word_in_frame,
-              inv_valid_i && adv_i && inv_frame_i.wave |-> state_q == ST_FRAME, clk_i, rst_n)
+              inv_valid_i && adv_q && inv_frame_i.wave |-> state_q == ST_FRAME, clk_i, rst_n)
   `FBK_ASSERT(a_wb_in_range, wb_fire |-> wb_addr < size_q, clk_i, rst_n)
   `FBK_ASSERT(a_pass_single, $onehot0({pre_ram_en, wb_we, post_ram_en}), clk_i, rst_n)
   `FBK_ASSERT(a_pass_computing, pass_en |-> slot_state_i[slot_q] == SLOT_COMPUTING, clk_i, rst_n)
