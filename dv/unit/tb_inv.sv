@@ -149,11 +149,20 @@ module tb;
   end
 
   // Stall pattern, as egress would drive it
-  // The unit registers adv_i once into its stall leaves, so the root is drawn one cycle ahead and adv is
-  // the value the unit acts on
-  always @(posedge clk) begin
-    adv_root <= ($urandom_range(0, 99) < adv_pct);
-    adv <= adv_root;
+  // The unit registers adv_i once into its stall leaves behind its own reset stage, so the root is drawn
+  // one cycle ahead and adv, which mirrors the leaves, is the value the unit acts on
+  logic rst_stage;
+
+  always @(posedge clk) adv_root <= ($urandom_range(0, 99) < adv_pct);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_stage <= 1'b0;
+      adv <= 1'b0;
+    end else begin
+      rst_stage <= 1'b1;
+      adv <= rst_stage && adv_root;
+    end
   end
 
   // Input side: every change follows a cycle with adv high, as the multiplier stalls too
