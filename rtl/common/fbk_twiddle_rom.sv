@@ -1,7 +1,9 @@
 // Twiddle ROM: W16(idx_i) from the quarter-wave cosine table, two enabled
-// cycles after the index. The first stage looks up C[r] and C[Q - r], the
-// second places them and sets their signs by quadrant. IDX_REG adds a stage
-// ahead of these that registers r and Q - r, one copy for each table.
+// cycles after the index. The table is cut into parts of 2^PART_LOG2 entries.
+// The first stage looks up C[r] and C[Q - r] in every part at once, and the
+// second selects the right part, places the two values and sets their signs
+// by quadrant. IDX_REG adds a stage ahead of these that registers the index,
+// one copy for each part.
 module fbk_twiddle_rom
   import fbk_pkg::*;
 #(
@@ -19,17 +21,31 @@ module fbk_twiddle_rom
   localparam int unsigned TABLE_IDX_W = $clog2(TABLE_QUARTER + 1);
   localparam int unsigned TABLE_STEP_LOG2 = TW_TABLE_LOG2 - INV_MAX_LOG2;
   localparam int unsigned COS_W = TW_FRAC + 1;
+  localparam int unsigned PART_LOG2 = 9;
+  localparam int unsigned PART_SEL_W = TABLE_IDX_W - PART_LOG2;
+  // The last part holds the single entry C[Q]
+  localparam int unsigned PARTS = (TABLE_QUARTER >> PART_LOG2) + 1;
+
+  typedef logic [PART_LOG2-1:0] low_t;
+  typedef logic [PART_SEL_W-1:0] sel_t;
+  typedef logic [COS_W-1:0] cos_t;
 
   logic [TABLE_IDX_W-1:0] offset_d;
   logic [TABLE_IDX_W-1:0] mirror_d;
-  logic [TABLE_IDX_W-1:0] offset;
-  logic [TABLE_IDX_W-1:0] mirror;
+  low_t near_low[PARTS];
+  low_t far_low[PARTS];
+  sel_t near_sel;
+  sel_t far_sel;
   logic [1:0] quadrant;
-  logic [COS_W-1:0] cos_near;
-  logic [COS_W-1:0] cos_far;
-  logic [COS_W-1:0] cos_near_q;
-  logic [COS_W-1:0] cos_far_q;
+  cos_t near_part[PARTS];
+  cos_t far_part[PARTS];
+  cos_t near_part_q[PARTS];
+  cos_t far_part_q[PARTS];
+  sel_t near_sel_q;
+  sel_t far_sel_q;
   logic [1:0] quadrant_q;
+  cos_t cos_near;
+  cos_t cos_far;
   tw_word_t near;
   tw_word_t far;
   cpx_tw_t tw_q;
@@ -39,49 +55,90 @@ module fbk_twiddle_rom
 
   // Table indexes
   if (IDX_REG) begin : g_idx_reg
-    logic [TABLE_IDX_W-1:0] offset_q;
-    logic [TABLE_IDX_W-1:0] mirror_q;
+    low_t near_low_q[PARTS];
+    low_t far_low_q[PARTS];
+    sel_t idx_near_sel_q;
+    sel_t idx_far_sel_q;
     logic [1:0] idx_quadrant_q;
+
+    // Every part has its own copy of the low index bits, which keep stops
+    // synthesis from joining again, so no register drives the whole table.
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        for (int unsigned p = 0; p < PARTS; p++) begin
+          near_low_q[p] <= offset_d[PART_LOG2-1:0];
+          far_low_q[p]  <= mirror_d[PART_LOG2-1:0];
+        end
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (en_i) begin
-        offset_q       <= offset_d;
-        mirror_q       <= mirror_d;
+        idx_near_sel_q <= offset_d[TABLE_IDX_W-1:PART_LOG2];
+        idx_far_sel_q  <= mirror_d[TABLE_IDX_W-1:PART_LOG2];
         idx_quadrant_q <= idx_i[INV_MAX_LOG2-1-:2];
       end
     end
 
-    assign offset   = offset_q;
-    assign mirror   = mirror_q;
+    assign near_low = near_low_q;
+    assign far_low  = far_low_q;
+    assign near_sel = idx_near_sel_q;
+    assign far_sel  = idx_far_sel_q;
     assign quadrant = idx_quadrant_q;
   end else begin : g_idx_wire
-    assign offset   = offset_d;
-    assign mirror   = mirror_d;
+    for (genvar p = 0; p < PARTS; p++) begin : g_low
+      assign near_low[p] = offset_d[PART_LOG2-1:0];
+      assign far_low[p]  = mirror_d[PART_LOG2-1:0];
+    end
+
+    assign near_sel = offset_d[TABLE_IDX_W-1:PART_LOG2];
+    assign far_sel  = mirror_d[TABLE_IDX_W-1:PART_LOG2];
     assign quadrant = idx_i[INV_MAX_LOG2-1-:2];
   end
 
-  // Table lookup
-  fbk_twiddle_table u_near_table (
-      .idx_i(offset),
-      .cos_o(cos_near)
-  );
+  // Part lookups
+  for (genvar p = 0; p < PARTS; p++) begin : g_part
+    fbk_twiddle_table #(
+        .PART_LOG2(PART_LOG2),
+        .PART     (p)
+    ) u_near_table (
+        .idx_i(near_low[p]),
+        .cos_o(near_part[p])
+    );
 
-  fbk_twiddle_table u_far_table (
-      .idx_i(mirror),
-      .cos_o(cos_far)
-  );
+    fbk_twiddle_table #(
+        .PART_LOG2(PART_LOG2),
+        .PART     (p)
+    ) u_far_table (
+        .idx_i(far_low[p]),
+        .cos_o(far_part[p])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      cos_near_q <= cos_near;
-      cos_far_q  <= cos_far;
-      quadrant_q <= quadrant;
+      near_part_q <= near_part;
+      far_part_q  <= far_part;
+      near_sel_q  <= near_sel;
+      far_sel_q   <= far_sel;
+      quadrant_q  <= quadrant;
+    end
+  end
+
+  // Part select
+  always_comb begin
+    cos_near = '0;
+    cos_far  = '0;
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      if (near_sel_q == PART_SEL_W'(p)) cos_near = near_part_q[p];
+      if (far_sel_q == PART_SEL_W'(p)) cos_far = far_part_q[p];
     end
   end
 
   // Quadrant placement and signs
-  assign near = $signed(TW_W'(cos_near_q));
-  assign far  = $signed(TW_W'(cos_far_q));
+  assign near = $signed(TW_W'(cos_near));
+  assign far  = $signed(TW_W'(cos_far));
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
