@@ -58,14 +58,19 @@ module fbk_delay_line #(
       $error("fbk_delay_line needs an odd DELAY above FLOP_MAX_DELAY");
     end
 
+    // Word slices of the pair registers and the output select
+    localparam int unsigned SLICE_W = 32;
+    localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
     logic               odd_q;
+    logic [ SLICES-1:0] slice_odd_q;
+    logic               ram_odd_q;
     logic [ ADDR_W-1:0] wr_addr_q;
     logic [ ADDR_W-1:0] rd_addr_q;
     logic               primed_q;
     logic               read_ok;
     logic               fresh_q;
-    logic [  WIDTH-1:0] even_word_q;
-    logic [2*WIDTH-1:0] pair_q;
+    logic [2*WIDTH-1:0] pair;
     logic [2*WIDTH-1:0] rdata;
     logic [  WIDTH-1:0] read_word;
     logic [ CTRL_W-1:0] ctrl_q;
@@ -74,6 +79,20 @@ module fbk_delay_line #(
     // Ring pointers. The first even cycle writes an empty pair, which only
     // shifts every pair up by one address.
     assign read_ok = primed_q || (32'(wr_addr_q) == LAG + 1);
+
+    // The even and odd flag has a copy for the RAM request and one for every
+    // word slice, all toggling together. Keep stops synthesis from joining
+    // them into one register that drives the whole line.
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slice_odd_q <= '0;
+        ram_odd_q   <= 1'b0;
+      end else if (en_i) begin
+        slice_odd_q <= ~slice_odd_q;
+        ram_odd_q   <= !ram_odd_q;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -94,12 +113,29 @@ module fbk_delay_line #(
       end
     end
 
-    // Pair assembly
-    always_ff @(posedge clk_i) begin
-      if (en_i) begin
-        if (!odd_q) even_word_q <= data_i;
-        else pair_q <= {data_i, even_word_q};
+    // Pair assembly and output select, slice by slice
+    for (genvar b = 0; b < SLICES; b++) begin : g_slice
+      localparam int unsigned LO = b * SLICE_W;
+      localparam int unsigned LEN = (WIDTH - LO < SLICE_W) ? WIDTH - LO : SLICE_W;
+
+      logic [LEN-1:0] even_q;
+      logic [LEN-1:0] pair_lo_q;
+      logic [LEN-1:0] pair_hi_q;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i) begin
+          if (!slice_odd_q[b]) begin
+            even_q <= data_i[LO+:LEN];
+          end else begin
+            pair_lo_q <= even_q;
+            pair_hi_q <= data_i[LO+:LEN];
+          end
+        end
       end
+
+      assign pair[LO+:LEN] = pair_lo_q;
+      assign pair[WIDTH+LO+:LEN] = pair_hi_q;
+      assign read_word[LO+:LEN] = slice_odd_q[b] ? rdata[WIDTH+LO+:LEN] : rdata[LO+:LEN];
     end
 
     fbk_ram_1p #(
@@ -109,15 +145,13 @@ module fbk_delay_line #(
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .en_i   (en_i),
-        .we_i   (!odd_q),
-        .addr_i (odd_q ? rd_addr_q : wr_addr_q),
-        .wdata_i(pair_q),
+        .we_i   (!ram_odd_q),
+        .addr_i (ram_odd_q ? rd_addr_q : wr_addr_q),
+        .wdata_i(pair),
         .rdata_o(rdata)
     );
 
     // Output register, low word of the pair on even cycles
-    assign read_word = odd_q ? rdata[2*WIDTH-1:WIDTH] : rdata[WIDTH-1:0];
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ctrl_q <= '0;
@@ -133,6 +167,7 @@ module fbk_delay_line #(
     assign data_o = {data_q, ctrl_q};
 
     `FBK_ASSERT(a_read_behind_write, rd_addr_q == wr_addr_q - ADDR_W'(LAG))
+    `FBK_ASSERT(a_odd_copies_agree, slice_odd_q == {SLICES{odd_q}} && ram_odd_q == odd_q)
 
   end
 
