@@ -146,7 +146,10 @@ module fbk_fwd
   ) u_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .en_i        (1'b1),
+      .stage_en_i  ('1),
+      .line_en_i   ('1),
+      .twiddle_en_i('1),
+      .mul_en_i    ('1),
       .in_valid_i  (in_valid_q),
       .in_sof_i    (in_sof_q),
       .in_n_log2_i (n_log2_q),

@@ -32,15 +32,40 @@ module fbk_inv
       .rst_no(rst_n)
   );
 
-  // Stall leaf, one register level behind the root in egress
-  logic adv_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) adv_q <= 1'b0;
-    else adv_q <= adv_i;
-  end
-
   `include "fbk_assert.svh"
+
+  localparam int unsigned NUM_TWIDDLE = (INV_MAX_LOG2 - 1) / 2;
+
+  // Stall leaves, all one register level behind the root in egress. Each
+  // group of loads has its own copy: the input and output registers, the
+  // registers of every SDF stage, every delay line, every twiddle unit and
+  // each of its multipliers. Keep stops synthesis from joining the copies
+  // into one register that drives the whole transform.
+  logic                     adv_q;
+  logic                     out_adv_q;
+  logic [ INV_MAX_LOG2-1:0] stage_adv_q;
+  logic [ INV_MAX_LOG2-1:0] line_adv_q;
+  logic [  NUM_TWIDDLE-1:0] twiddle_adv_q;
+  logic [4*NUM_TWIDDLE-1:0] mul_adv_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      adv_q         <= 1'b0;
+      out_adv_q     <= 1'b0;
+      stage_adv_q   <= '0;
+      line_adv_q    <= '0;
+      twiddle_adv_q <= '0;
+      mul_adv_q     <= '0;
+    end else begin
+      adv_q         <= adv_i;
+      out_adv_q     <= adv_i;
+      stage_adv_q   <= {INV_MAX_LOG2{adv_i}};
+      line_adv_q    <= {INV_MAX_LOG2{adv_i}};
+      twiddle_adv_q <= {NUM_TWIDDLE{adv_i}};
+      mul_adv_q     <= {(4 * NUM_TWIDDLE) {adv_i}};
+    end
+  end
 
   localparam int unsigned MUL_STAGES = 3;
   localparam int unsigned TWIDDLE_LATENCY = 3 + MUL_STAGES + 1;
@@ -108,7 +133,10 @@ module fbk_inv
   ) u_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .en_i        (adv_q),
+      .stage_en_i  (stage_adv_q),
+      .line_en_i   (line_adv_q),
+      .twiddle_en_i(twiddle_adv_q),
+      .mul_en_i    (mul_adv_q),
       .in_valid_i  (in_valid_q),
       .in_sof_i    (in_sof_q),
       .in_n_log2_i (n_log2_q),
@@ -132,7 +160,7 @@ module fbk_inv
       out_sof_q    <= 1'b0;
       out_eof_q    <= 1'b0;
       out_n_log2_q <= '0;
-    end else if (adv_q) begin
+    end else if (out_adv_q) begin
       if (pipe_valid) count_q <= pos + 1'b1;
       out_valid_q  <= pipe_valid;
       out_sof_q    <= pipe_sof;
@@ -142,7 +170,7 @@ module fbk_inv
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) out_data_q <= pipe_data;
+    if (out_adv_q) out_data_q <= pipe_data;
   end
 
   assign out_valid_o = out_valid_q;
@@ -153,7 +181,7 @@ module fbk_inv
   // Frame headers in flight. The head moves to the output register with the
   // first word of its frame, so the output only changes on adv cycles.
   assign header_push = adv_q && in_valid_i && in_sof_i;
-  assign header_pop  = adv_q && pipe_sof;
+  assign header_pop  = out_adv_q && pipe_sof;
 
   fbk_fifo #(
       .WIDTH(HEADER_W),
@@ -197,7 +225,7 @@ module fbk_inv
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       out_open_q <= 1'b0;
-    end else if (adv_q && out_valid_q) begin
+    end else if (out_adv_q && out_valid_q) begin
       out_open_q <= !out_eof_q;
     end
   end
@@ -218,9 +246,14 @@ module fbk_inv
 
   // Output framing
   `FBK_ASSERT(a_out_sof_at_start, out_valid_o |-> out_sof_o == !out_open_q, clk_i, rst_n)
-  `FBK_ASSERT(a_out_contiguous, adv_q && out_open_q |-> out_valid_o, clk_i, rst_n)
+  `FBK_ASSERT(a_out_contiguous, out_adv_q && out_open_q |-> out_valid_o, clk_i, rst_n)
   `FBK_ASSERT(a_out_eof_is_valid, out_eof_o |-> out_valid_o, clk_i, rst_n)
   `FBK_ASSERT(a_out_sof_is_valid, out_sof_o |-> out_valid_o, clk_i, rst_n)
+
+  // Stall leaves
+  `FBK_ASSERT(a_leaves_agree,
+              {out_adv_q, stage_adv_q, line_adv_q, twiddle_adv_q, mul_adv_q} == {(1 + 2 * INV_MAX_LOG2 + 5 * NUM_TWIDDLE) {adv_q}},
+              clk_i, rst_n)
 
   // Known values
   `FBK_ASSERT_KNOWN(a_adv_known, adv_q, clk_i, rst_n)
@@ -233,7 +266,7 @@ module fbk_inv
   // Frames of different sizes back to back, stalls inside a frame
   `FBK_COVER(c_size_change_back_to_back,
              adv_q && in_valid_i && in_sof_i && in_valid_q && in_frame_i.n_log2 != n_log2_q, clk_i, rst_n)
-  `FBK_COVER(c_stall_in_frame, out_open_q && !adv_q, clk_i, rst_n)
+  `FBK_COVER(c_stall_in_frame, out_open_q && !out_adv_q, clk_i, rst_n)
   `FBK_COVER(c_many_frames_in_flight, 32'(header_level) >= HEADER_DEPTH / 2, clk_i, rst_n)
 
   // Shift bits left for stages past the last one are all used up

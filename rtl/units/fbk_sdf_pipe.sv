@@ -9,11 +9,17 @@ module fbk_sdf_pipe
     parameter int unsigned NUM_STAGES = FWD_MAX_LOG2,
     parameter int unsigned WIDTH      = FWD_W,
     parameter bit          INVERSE    = 1'b0,
-    parameter int unsigned MUL_STAGES = 3
+    parameter int unsigned MUL_STAGES = 3,
+    localparam int unsigned NUM_TWIDDLE = (NUM_STAGES - 1) / 2
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  en_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Enables by group of loads: stage registers, delay line, twiddle unit
+    // and each of its four multipliers
+    input  logic [   NUM_STAGES-1:0] stage_en_i,
+    input  logic [   NUM_STAGES-1:0] line_en_i,
+    input  logic [  NUM_TWIDDLE-1:0] twiddle_en_i,
+    input  logic [4*NUM_TWIDDLE-1:0] mul_en_i,
     input  logic                  in_valid_i,
     input  logic                  in_sof_i,
     input  logic [    LOG2_W-1:0] in_n_log2_i,
@@ -58,7 +64,8 @@ module fbk_sdf_pipe
       ) u_twiddle (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .en_i        (en_i),
+          .en_i        (twiddle_en_i[(s-3)/2]),
+          .mul_en_i    (mul_en_i[4*((s-3)/2)+:4]),
           .in_valid_i  (valid[s-1]),
           .in_sof_i    (sof[s-1]),
           .in_n_log2_i (n_log2[s-1]),
@@ -86,7 +93,8 @@ module fbk_sdf_pipe
     ) u_stage (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .en_i        (en_i),
+        .en_i        (stage_en_i[s-1]),
+        .line_en_i   (line_en_i[s-1]),
         .in_valid_i  (st_valid),
         .in_sof_i    (st_sof),
         .in_n_log2_i (st_n_log2),

@@ -15,6 +15,8 @@ module fbk_sdf_stage
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  en_i,
+    // Same enable as en_i, from a register of its own
+    input  logic                  line_en_i,
     input  logic                  in_valid_i,
     input  logic                  in_sof_i,
     input  logic [    LOG2_W-1:0] in_n_log2_i,
@@ -103,7 +105,7 @@ module fbk_sdf_stage
   ) u_line (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .en_i  (en_i),
+      .en_i  (line_en_i),
       .data_i({park_q, park_tag_q}),
       .data_o({line_data, line_tag})
   );
@@ -223,6 +225,7 @@ module fbk_sdf_stage
 
   // A stage without its shift must not overflow the word
   `FBK_ASSERT(a_no_wrap, en_i && second_half && !do_round |-> !wraps)
+  `FBK_ASSERT(a_line_en_agrees, line_en_i == en_i)
   `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `FBK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `FBK_ASSERT(a_in_tag_known, in_valid_i |-> !$isunknown({in_sof_i, in_n_log2_i}))

@@ -15,6 +15,9 @@ module fbk_sdf_twiddle
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  en_i,
+    // Same enable as en_i for the multipliers rr, ii, ri and ir, each from a
+    // register of its own
+    input  logic [           3:0] mul_en_i,
     input  logic                  in_valid_i,
     input  logic                  in_sof_i,
     input  logic [    LOG2_W-1:0] in_n_log2_i,
@@ -118,7 +121,7 @@ module fbk_sdf_twiddle
       .STAGES(MUL_STAGES)
   ) u_mul_rr (
       .clk_i(clk_i),
-      .en_i (en_i),
+      .en_i (mul_en_i[0]),
       .a_i  (word_t'(lead_q[LEAD-1][WIDTH-1:0])),
       .b_i  (tw.re),
       .p_o  (prod_rr)
@@ -130,7 +133,7 @@ module fbk_sdf_twiddle
       .STAGES(MUL_STAGES)
   ) u_mul_ii (
       .clk_i(clk_i),
-      .en_i (en_i),
+      .en_i (mul_en_i[1]),
       .a_i  (word_t'(lead_q[LEAD-1][2*WIDTH-1:WIDTH])),
       .b_i  (tw.im),
       .p_o  (prod_ii)
@@ -142,7 +145,7 @@ module fbk_sdf_twiddle
       .STAGES(MUL_STAGES)
   ) u_mul_ri (
       .clk_i(clk_i),
-      .en_i (en_i),
+      .en_i (mul_en_i[2]),
       .a_i  (word_t'(lead_q[LEAD-1][WIDTH-1:0])),
       .b_i  (tw.im),
       .p_o  (prod_ri)
@@ -154,7 +157,7 @@ module fbk_sdf_twiddle
       .STAGES(MUL_STAGES)
   ) u_mul_ir (
       .clk_i(clk_i),
-      .en_i (en_i),
+      .en_i (mul_en_i[3]),
       .a_i  (word_t'(lead_q[LEAD-1][2*WIDTH-1:WIDTH])),
       .b_i  (tw.re),
       .p_o  (prod_ir)
@@ -193,6 +196,7 @@ module fbk_sdf_twiddle
   // The product must fit the word again after rounding
   `FBK_ASSERT(a_re_fits, out_valid_o |-> kept_re_q == KEPT_W'(word_t'(kept_re_q[WIDTH-1:0])))
   `FBK_ASSERT(a_im_fits, out_valid_o |-> kept_im_q == KEPT_W'(word_t'(kept_im_q[WIDTH-1:0])))
+  `FBK_ASSERT(a_mul_en_agrees, mul_en_i == {4{en_i}})
   `FBK_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `FBK_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
 
