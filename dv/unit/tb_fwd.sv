@@ -187,7 +187,16 @@ module tb;
   // Folded tables of both slots, changed only while the unit is idle
   fold_t fold_table[2][FWD_MAX_N];
 
-  always @(posedge clk) if (fold_rd_en) fold_rd_data <= fold_table[fold_rd_slot][fold_rd_addr];
+  // Fold read data two cycles after the enable: the RAM, then the output
+  // register of the waveform unit
+  fold_t fold_ram_data;
+  logic  fold_rd_q = 1'b0;
+
+  always @(posedge clk) begin
+    fold_rd_q <= fold_rd_en;
+    if (fold_rd_en) fold_ram_data <= fold_table[fold_rd_slot][fold_rd_addr];
+    if (fold_rd_q) fold_rd_data <= fold_ram_data;
+  end
 
   initial clk = 1'b0;
   always #1 clk = ~clk;

@@ -228,9 +228,30 @@ module fbk_fwd
   assign stats_valid = land_stats || bin_valid;
   assign stats_eof = bin_valid ? bin_eof : land_eof_q;
 
-  assign fold_rd_en_o = stats_valid;
-  assign fold_rd_slot_o = bin_valid ? bin_slot : land_slot;
-  assign fold_rd_addr_o = bin_valid ? bin_addr : land_addr_q;
+  // Fold read request register. The entry returns three cycles after
+  // stats_valid, which the statistics expect.
+  logic                    fold_rd_en_q;
+  logic                    fold_rd_slot_q;
+  logic [FWD_MAX_LOG2-1:0] fold_rd_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_rd_en_q <= 1'b0;
+    end else begin
+      fold_rd_en_q <= stats_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stats_valid) begin
+      fold_rd_slot_q <= bin_valid ? bin_slot : land_slot;
+      fold_rd_addr_q <= bin_valid ? bin_addr : land_addr_q;
+    end
+  end
+
+  assign fold_rd_en_o   = fold_rd_en_q;
+  assign fold_rd_slot_o = fold_rd_slot_q;
+  assign fold_rd_addr_o = fold_rd_addr_q;
 
   fbk_fwd_stats u_stats (
       .clk_i     (clk_i),

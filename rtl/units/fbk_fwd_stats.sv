@@ -12,7 +12,7 @@ module fbk_fwd_stats
     input  logic     in_sof_i,
     input  logic     in_eof_i,
     input  cpx_fwd_t in_data_i,
-    // Folded table entry of the bin, one cycle after in_valid_i
+    // Folded table entry of the bin, FOLD_LATENCY cycles after in_valid_i
     input  fold_t    fold_i,
     output logic     done_o,
     output stats_t   stats_o
@@ -30,6 +30,8 @@ module fbk_fwd_stats
   localparam int unsigned STEP_LOW = 6;
   localparam int unsigned STEP_HIGH = 7;
   localparam int unsigned NUM_STEPS = 9;
+  // The fold entry joins the bin at its truncation step
+  localparam int unsigned FOLD_LATENCY = 3;
 
   typedef struct packed {
     logic valid;
@@ -57,23 +59,17 @@ module fbk_fwd_stats
   logic [ABS_W-1:0] abs_re_q;
   logic [ABS_W-1:0] abs_im_q;
   logic [MAG_W-1:0] mag_q;
-  fl8_t             fold_peak_q;
-  fl8_t             fold_sum_q;
 
   always_ff @(posedge clk_i) begin
     abs_re_q <= in_data_i.re[FWD_W-1] ? ABS_W'(-in_data_i.re) : ABS_W'(in_data_i.re);
     abs_im_q <= in_data_i.im[FWD_W-1] ? ABS_W'(-in_data_i.im) : ABS_W'(in_data_i.im);
     mag_q <= MAG_W'(abs_re_q) + MAG_W'(abs_im_q);
-    // Fold entry split as {sum, peak}
-    {fold_sum_q, fold_peak_q} <= fold_i;
   end
 
   // Short float, exponent first
   logic [   MAG_W-1:0] scale_mag_q;
   logic [FL_EXP_W-1:0] scale_exp_d;
   logic [FL_EXP_W-1:0] scale_exp_q;
-  fl8_t                scale_peak_q;
-  fl8_t                scale_sum_q;
 
   always_comb begin
     scale_exp_d = '0;
@@ -85,8 +81,6 @@ module fbk_fwd_stats
   always_ff @(posedge clk_i) begin
     scale_mag_q  <= mag_q;
     scale_exp_q  <= scale_exp_d;
-    scale_peak_q <= fold_peak_q;
-    scale_sum_q  <= fold_sum_q;
   end
 
   // Truncated mantissa and the bits shifted out
@@ -100,8 +94,8 @@ module fbk_fwd_stats
     trunc_q      <= FL_MANT_W'(scale_mag_q >> scale_exp_q);
     sticky_q     <= |(scale_mag_q & ~({MAG_W{1'b1}} << scale_exp_q));
     trunc_exp_q  <= scale_exp_q;
-    trunc_peak_q <= scale_peak_q;
-    trunc_sum_q  <= scale_sum_q;
+    // Fold entry split as {sum, peak}
+    {trunc_sum_q, trunc_peak_q} <= fold_i;
   end
 
   // Round up, a carry out of the mantissa renormalizes
@@ -192,7 +186,7 @@ module fbk_fwd_stats
   `FBK_ASSERT(a_peak_scale, ctrl_q[STEP_PROD].valid |-> 32'(peak_scale_q) <= PEAK_W - PROD_W)
   `FBK_ASSERT(a_sum_scale,
               ctrl_q[STEP_PROD].valid |-> 32'(sum_scale_q) <= L1_W - PROD_W - FWD_MAX_LOG2)
-  `FBK_ASSERT(a_fold_known, ctrl_q[0].valid |-> !$isunknown(fold_i))
+  `FBK_ASSERT(a_fold_known, ctrl_q[FOLD_LATENCY-1].valid |-> !$isunknown(fold_i))
   `FBK_ASSERT(a_data_known, in_valid_i |-> !$isunknown(in_data_i))
   `FBK_ASSERT_KNOWN(a_done_known, done_o)
   `FBK_ASSERT(a_stats_known, done_o |-> !$isunknown(stats_o))

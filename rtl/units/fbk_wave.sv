@@ -512,8 +512,27 @@ module fbk_wave
   end
 
   assign rep_rd_data_o = rep_rdata[rep_sel_q];
-  assign fold_rd_data_o = fold_rdata[fold_sel_q];
   assign gain_rd_data_o = gain_rdata[gain_sel_q];
+
+  // Folded table read data leaves from a register, two cycles after the
+  // enable, because the slot mux behind the macros is too slow to cross into
+  // the forward transform in the same cycle.
+  logic fold_rd_q;
+  fold_t fold_rd_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_rd_q <= 1'b0;
+    end else begin
+      fold_rd_q <= fold_rd_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fold_rd_q) fold_rd_data_q <= fold_rdata[fold_sel_q];
+  end
+
+  assign fold_rd_data_o = fold_rd_data_q;
   assign pass_rdata = rep_rdata[slot_q];
 
   // Assertions
