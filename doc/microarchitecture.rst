@@ -32,8 +32,15 @@ follow ``adv``. The replica read returns two cycles after its enable, whatever
 ``adv`` does in between, so the multiplier catches the word in a two-word
 buffer and takes it out at the second ``adv`` cycle after the read.
 
-``adv`` is a single register in egress, and synthesis builds its buffer tree.
-Its timing before buffering is listed in *Flameback-DPC known issues*.
+``adv`` leaves egress from a root register, and every unit of the domain
+registers it once into a leaf (``ADV_TREE_DEPTH`` is 1) and uses only the
+leaf inside. The inverse transform drives far more enables than any other
+unit, so it keeps several leaves, all loaded from ``adv`` in the same cycle:
+one for its input registers and header FIFO, one for its output registers,
+and one each for the registers of every SDF stage, every delay line, every
+twiddle unit and every multiplier of a twiddle unit (60 in the full build).
+They carry ``keep`` so that synthesis does not merge them, and an assertion
+checks that they agree.
 
 The ingress framer, the record reader and the forward transform never stall.
 
@@ -44,8 +51,8 @@ The spectrum buffer (forward transform), the replica RAM, the folded tables
 and the gain tables (waveform unit) are read by other units through ports
 with an enable, an address and, where needed, a slot or buffer select. Egress
 issues its gain read together with taking a word from the inverse, so only on
-``adv`` cycles. Read data of the spectrum buffer and the folded tables appears
-exactly one cycle after the enable, and that of the replica RAM and the gain
+``adv`` cycles. Read data of the spectrum buffer appears exactly one cycle
+after the enable, and that of the folded tables, the replica RAM and the gain
 tables exactly two cycles after it. Either holds until the next read has
 returned. The replica and gain RAMs register every request, reads and writes
 alike, next to each group of eight macros (``GROUP_ROWS`` of the RAM wrapper),
@@ -83,7 +90,18 @@ idle engine.
 
 The twiddle ROM of every SDF twiddle stage and of the split pass registers
 its two table indexes itself, so the index logic in front of it is not
-registered. This adds no cycle to the latencies below.
+registered. The quarter-wave table is cut into parts of 512 entries, and each
+part has its own copy of the low index bits. The first step looks up both
+values in every part and registers them, and the second selects the part by
+the high index bits, places the values by quadrant and registers the
+twiddle. The ROM returns a twiddle three enabled cycles after its index,
+which the latencies below already count.
+
+The forward transform registers its folded table request (``fold_rd_en``,
+``fold_rd_slot``, ``fold_rd_addr``) one cycle after the bin enters the
+statistics, and the waveform unit registers the read data, so the entry
+reaches the statistics three cycles after the bin. The statistics take it at
+their truncation step, which keeps their latency and results unchanged.
 
 The forward transform has a fixed latency: bin k of a record is written
 4,144 + k cycles after ``rd_sof``, and ``spec_valid`` rises N_fft + 4,153
