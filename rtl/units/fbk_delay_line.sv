@@ -67,6 +67,7 @@ module fbk_delay_line #(
     logic               ram_odd_q;
     logic [ ADDR_W-1:0] wr_addr_q;
     logic [ ADDR_W-1:0] rd_addr_q;
+    logic [ ADDR_W-1:0] ram_addr_q;
     logic               primed_q;
     logic               read_ok;
     logic               fresh_q;
@@ -77,7 +78,8 @@ module fbk_delay_line #(
     logic [ DATA_W-1:0] data_q;
 
     // Ring pointers. The first even cycle writes an empty pair, which only
-    // shifts every pair up by one address.
+    // shifts every pair up by one address. The RAM address of the next cycle
+    // is set up a cycle ahead, so no mux sits between the flag and the macros.
     assign read_ok = primed_q || (32'(wr_addr_q) == LAG + 1);
 
     // The even and odd flag has a copy for the RAM request and one for every
@@ -96,19 +98,22 @@ module fbk_delay_line #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        odd_q     <= 1'b0;
-        wr_addr_q <= '0;
-        rd_addr_q <= '0 - ADDR_W'(LAG);
-        primed_q  <= 1'b0;
-        fresh_q   <= 1'b0;
+        odd_q      <= 1'b0;
+        wr_addr_q  <= '0;
+        rd_addr_q  <= '0 - ADDR_W'(LAG);
+        ram_addr_q <= '0;
+        primed_q   <= 1'b0;
+        fresh_q    <= 1'b0;
       end else if (en_i) begin
         odd_q <= !odd_q;
         if (!odd_q) begin
-          wr_addr_q <= wr_addr_q + 1'b1;
-          rd_addr_q <= rd_addr_q + 1'b1;
+          wr_addr_q  <= wr_addr_q + 1'b1;
+          rd_addr_q  <= rd_addr_q + 1'b1;
+          ram_addr_q <= rd_addr_q + 1'b1;
         end else begin
+          ram_addr_q <= wr_addr_q;
           primed_q <= read_ok;
-          fresh_q  <= read_ok;
+          fresh_q <= read_ok;
         end
       end
     end
@@ -146,7 +151,7 @@ module fbk_delay_line #(
         .rst_ni (rst_ni),
         .en_i   (en_i),
         .we_i   (!ram_odd_q),
-        .addr_i (ram_odd_q ? rd_addr_q : wr_addr_q),
+        .addr_i (ram_addr_q),
         .wdata_i(pair),
         .rdata_o(rdata)
     );
@@ -167,6 +172,7 @@ module fbk_delay_line #(
     assign data_o = {data_q, ctrl_q};
 
     `FBK_ASSERT(a_read_behind_write, rd_addr_q == wr_addr_q - ADDR_W'(LAG))
+    `FBK_ASSERT(a_ram_addr, ram_addr_q == (odd_q ? rd_addr_q : wr_addr_q))
     `FBK_ASSERT(a_odd_copies_agree, slice_odd_q == {SLICES{odd_q}} && ram_odd_q == odd_q)
 
   end
