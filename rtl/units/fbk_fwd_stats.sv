@@ -79,8 +79,8 @@ module fbk_fwd_stats
   end
 
   always_ff @(posedge clk_i) begin
-    scale_mag_q  <= mag_q;
-    scale_exp_q  <= scale_exp_d;
+    scale_mag_q <= mag_q;
+    scale_exp_q <= scale_exp_d;
   end
 
   // Truncated mantissa and the bits shifted out
@@ -91,10 +91,13 @@ module fbk_fwd_stats
   fl8_t                 trunc_sum_q;
 
   always_ff @(posedge clk_i) begin
-    trunc_q      <= FL_MANT_W'(scale_mag_q >> scale_exp_q);
-    sticky_q     <= |(scale_mag_q & ~({MAG_W{1'b1}} << scale_exp_q));
-    trunc_exp_q  <= scale_exp_q;
-    // Fold entry split as {sum, peak}
+    trunc_q     <= FL_MANT_W'(scale_mag_q >> scale_exp_q);
+    sticky_q    <= |(scale_mag_q & ~({MAG_W{1'b1}} << scale_exp_q));
+    trunc_exp_q <= scale_exp_q;
+  end
+
+  // Fold entry split as {sum, peak}
+  always_ff @(posedge clk_i) begin
     {trunc_sum_q, trunc_peak_q} <= fold_i;
   end
 

@@ -251,9 +251,10 @@ module fbk_inv
   `FBK_ASSERT(a_out_sof_is_valid, out_sof_o |-> out_valid_o, clk_i, rst_n)
 
   // Stall leaves
-  `FBK_ASSERT(a_leaves_agree,
-              {out_adv_q, stage_adv_q, line_adv_q, twiddle_adv_q, mul_adv_q} == {(1 + 2 * INV_MAX_LOG2 + 5 * NUM_TWIDDLE) {adv_q}},
-              clk_i, rst_n)
+  `FBK_ASSERT(
+      a_leaves_agree,
+      {out_adv_q, stage_adv_q, line_adv_q, twiddle_adv_q, mul_adv_q} == {(1 + 2 * INV_MAX_LOG2 + 5 * NUM_TWIDDLE) {adv_q}},
+      clk_i, rst_n)
 
   // Known values
   `FBK_ASSERT_KNOWN(a_adv_known, adv_q, clk_i, rst_n)

@@ -6,10 +6,10 @@
 module fbk_sdf_pipe
   import fbk_pkg::*;
 #(
-    parameter int unsigned NUM_STAGES = FWD_MAX_LOG2,
-    parameter int unsigned WIDTH      = FWD_W,
-    parameter bit          INVERSE    = 1'b0,
-    parameter int unsigned MUL_STAGES = 3,
+    parameter  int unsigned NUM_STAGES  = FWD_MAX_LOG2,
+    parameter  int unsigned WIDTH       = FWD_W,
+    parameter  bit          INVERSE     = 1'b0,
+    parameter  int unsigned MUL_STAGES  = 3,
     localparam int unsigned NUM_TWIDDLE = (NUM_STAGES - 1) / 2
 ) (
     input  logic                     clk_i,
@@ -20,16 +20,16 @@ module fbk_sdf_pipe
     input  logic [   NUM_STAGES-1:0] line_en_i,
     input  logic [  NUM_TWIDDLE-1:0] twiddle_en_i,
     input  logic [4*NUM_TWIDDLE-1:0] mul_en_i,
-    input  logic                  in_valid_i,
-    input  logic                  in_sof_i,
-    input  logic [    LOG2_W-1:0] in_n_log2_i,
-    input  logic [NUM_STAGES-1:0] in_shift_i,
-    input  logic [   2*WIDTH-1:0] in_data_i,
-    output logic                  out_valid_o,
-    output logic                  out_sof_o,
-    output logic [    LOG2_W-1:0] out_n_log2_o,
-    output logic [NUM_STAGES-1:0] out_shift_o,
-    output logic [   2*WIDTH-1:0] out_data_o
+    input  logic                     in_valid_i,
+    input  logic                     in_sof_i,
+    input  logic [       LOG2_W-1:0] in_n_log2_i,
+    input  logic [   NUM_STAGES-1:0] in_shift_i,
+    input  logic [      2*WIDTH-1:0] in_data_i,
+    output logic                     out_valid_o,
+    output logic                     out_sof_o,
+    output logic [       LOG2_W-1:0] out_n_log2_o,
+    output logic [   NUM_STAGES-1:0] out_shift_o,
+    output logic [      2*WIDTH-1:0] out_data_o
 );
 
   `include "fbk_assert.svh"
