@@ -179,6 +179,18 @@ A bit is set at the end of the cycle of its event, so IRQ_STATUS and
 event in the same cycle as the clear wins. ``irq_o = |(IRQ_STATUS &
 IRQ_ENABLE)``, with no further delay.
 
+For the four input stream causes (DROP_OVERRUN, DROP_INACTIVE, FRAMING and
+SHORT_PRI) the cycle of the event is two cycles after the beat that causes
+it. That beat is the TUSER beat for a drop, the TUSER beat that cuts an open
+PRI or the beat outside a PRI for FRAMING, and the beat that closes the PRI
+(its TLAST beat, or the next TUSER beat) for SHORT_PRI. With that beat in
+cycle t, the bit is set and the counter counts at edge t + 2, so IRQ_STATUS,
+``irq_o`` and the counter show it from cycle t + 3. A register read returns
+the value held in its first access cycle, so a read whose PREADY is high in
+cycle t + 4 or later sees the event, and one that completes in cycle t + 3 or
+earlier does not. A TUSER beat that closes an open short PRI and is itself a
+one-beat short PRI counts its second SHORT_PRI at edge t + 3.
+
 Commands
 ~~~~~~~~
 

@@ -139,6 +139,12 @@ acceptance adds the number of enabled channels to the slot's count of records
 in flight. Egress pulses ``rec_done`` with the slot when a record's whole
 frame has left, and the count falls by one.
 
+The ingress events (``ing_evt``: DROP_OVERRUN, DROP_INACTIVE, FRAMING and
+SHORT_PRI) leave the ingress from a register, one cycle after ``pri_start``
+for a drop. The register block counts them and sets their interrupt bits at
+the end of the cycle in which they arrive, so all four show two cycles after
+the cycle in which the ingress decodes the beat (see Register interface).
+
 A waveform commit is passed as ``wc_start`` with the slot sizes. The waveform
 unit answers ``wc_done`` with CAUSE_NONE (READY), CAUSE_ZERO_ENERGY or
 CAUSE_ABORTED, the last only after an aborted frame has left the inverse.
@@ -151,3 +157,12 @@ decodes it in the first access cycle. PREADY, PRDATA and PSLVERR are set from
 that decode and are high in the second access cycle, so every access but a
 CMD write has one wait state. A NOISE_LO read captures the channel's other
 words in the decode cycle, together with its own read data.
+
+An input beat in cycle t is decoded by the ingress in cycle t + 1, and its
+event reaches the register block in cycle t + 2. The counter and the
+interrupt bit change at the end of that cycle, so IRQ_STATUS, ``irq_o`` and
+the counter show it from cycle t + 3, and a read sees it when its first
+access cycle is t + 3 or later (PREADY high in t + 4 or later). This is one
+cycle later than before the ingress registered its events. When a TUSER beat
+closes an open short PRI and is itself a one-beat short PRI, the second
+SHORT_PRI count follows a cycle later.

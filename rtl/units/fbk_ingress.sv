@@ -80,6 +80,8 @@ module fbk_ingress
   logic                  wr_ptr_q;
   logic                  short_pend_q;
   logic                  short_pend_d;
+  ing_event_t            evt_d;
+  ing_event_t            evt_q;
 
   // Bank state
   logic  [NUM_BANKS-1:0] busy_q;
@@ -219,12 +221,22 @@ module fbk_ingress
   // so the second event is sent a cycle later. The beat after that cannot
   // close two PRIs, so one pending flag is enough.
   always_comb begin
-    evt_o.drop_overrun  = beat_start && nxt_valid_i && busy_q[wr_ptr_q];
-    evt_o.drop_inactive = beat_start && !nxt_valid_i;
-    evt_o.framing       = close_prev || beat_stray;
-    evt_o.short_pri     = short_open || short_new || short_pend_q;
+    evt_d.drop_overrun  = beat_start && nxt_valid_i && busy_q[wr_ptr_q];
+    evt_d.drop_inactive = beat_start && !nxt_valid_i;
+    evt_d.framing       = close_prev || beat_stray;
+    evt_d.short_pri     = short_open || short_new || short_pend_q;
     short_pend_d        = (32'(short_open) + 32'(short_new) + 32'(short_pend_q)) > 1;
   end
+
+  // The events leave from a register. Their decode sits behind open_nrec_q
+  // and the nxt_* inputs, too deep for the output budget, and the counters
+  // and interrupt bits only need them a cycle later.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) evt_q <= '0;
+    else evt_q <= evt_d;
+  end
+
+  assign evt_o = evt_q;
 
   assign pri_start_o  = beat_start;
   assign pri_accept_o = accept;
@@ -376,7 +388,8 @@ module fbk_ingress
   `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0, clk_i, rst_n)
   `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q, clk_i, rst_n)
   `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q], clk_i, rst_n)
-  `FBK_ASSERT(a_one_drop_cause, !(evt_o.drop_overrun && evt_o.drop_inactive), clk_i, rst_n)
+  `FBK_ASSERT(a_one_drop_cause, !(evt_d.drop_overrun && evt_d.drop_inactive), clk_i, rst_n)
+  `FBK_ASSERT(a_event_registered, evt_o == $past(evt_d), clk_i, rst_n)
   `FBK_ASSERT(a_short_backlog, !(short_open && short_new && short_pend_q), clk_i, rst_n)
   `FBK_ASSERT_KNOWN(a_known_start, pri_start_o, clk_i, rst_n)
   `FBK_ASSERT_KNOWN(a_known_evt, evt_o, clk_i, rst_n)
