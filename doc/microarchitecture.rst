@@ -67,6 +67,23 @@ contiguously: ``rd_valid`` is high for exactly N_fft cycles, ``rd_sof`` on the
 first and ``rd_eof`` on the last, with ``rd_desc`` valid on the first beat.
 The words come in ``brev_n`` order.
 
+Each record bank is 16 macros deep, and the bank wrapper registers every
+request next to each group of eight macro rows (``GROUP_ROWS``), writes and
+reads alike. A write therefore lands a cycle after the beat's store decision
+and a read returns two cycles after its enable. The reader's pipeline has
+five stages: record position, bank address and read, read in flight, read
+data, and the output register. The bank word arrives two cycles after the
+read even when the pipeline stands with a first word waiting at the output,
+so stage 3 or stage 4 catches it in the cycle it arrives. A bank is released
+with its last read, and a write of the next PRI to that bank passes the same
+request register a cycle or more later, so the read still sees the old data.
+
+With the reader idle and ``fwd_ready`` high, ``rd_sof`` of a PRI's first
+record is high 11 cycles after the cycle of its TLAST beat (or of the TUSER
+beat that closes it) at the input. Four of these cycles go to closing the
+bank and the input shift maximum, two to loading the record parameters and
+five to the pipeline. Before the two-cycle bank read it was 10 cycles.
+
 Spectrum hand-over, forward to multiplier
 -----------------------------------------
 

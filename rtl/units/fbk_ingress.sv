@@ -56,6 +56,8 @@ module fbk_ingress
   localparam int unsigned BANK_DEPTH = FWD_MAX_N;
   localparam int unsigned BANK_W = NUM_CH * $bits(cpx16_t);
   localparam int unsigned ADDR_W = FWD_MAX_LOG2;
+  // Eight macro rows share a request register, as in the replica RAM
+  localparam int unsigned BANK_GROUP_ROWS = 8;
 
   // Input register
   logic                  beat_valid_q;
@@ -300,8 +302,9 @@ module fbk_ingress
     assign ram_addr[b] = ram_we[b] ? store_addr : rd_ram_addr;
 
     fbk_ram_1p #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(BANK_W)
+        .DEPTH     (BANK_DEPTH),
+        .WIDTH     (BANK_W),
+        .GROUP_ROWS(BANK_GROUP_ROWS)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_n),

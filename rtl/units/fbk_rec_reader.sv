@@ -1,9 +1,9 @@
 // Record reader. For every closed PRI it streams one record per enabled
 // channel, N_fft words in bit-reversed order, through a fixed pipeline: bit
 // reversal, record position to bank address (blanking, padding and MF fill),
-// bank read and channel select. The pipeline fills ahead and waits with the
-// first word at its output until the forward transform is ready, and a record
-// never stalls once its first word has left.
+// a two-cycle bank read and channel select. The pipeline fills ahead and waits
+// with the first word at its output until the forward transform is ready, and
+// a record never stalls once its first word has left.
 `include "fbk_assert.svh"
 
 module fbk_rec_reader
@@ -85,10 +85,24 @@ module fbk_rec_reader
   logic                   bank3_q;
   logic      [  CH_W-1:0] chan3_q;
   logic                   keep3_q;
+  cpx16_t                 word3_q;
+  logic                   v4_q;
+  logic                   sof4_q;
+  logic                   eof4_q;
+  cpx16_t                 word4_q;
   logic                   out_valid_q;
   logic                   out_sof_q;
   logic                   out_eof_q;
   cpx16_t                 out_data_q;
+
+  // Read return
+  logic                   ret1_q;
+  logic                   ret_bank_q;
+  logic      [  CH_W-1:0] ret_chan_q;
+  logic                   ret_keep_q;
+  logic                   now3_q;
+  logic                   now4_q;
+  cpx16_t                 ret_word;
 
   // Channel walk
   desc_t                  load_desc;
@@ -278,22 +292,71 @@ module fbk_rec_reader
     end
   end
 
-  // Stage 4: channel select and output register
+  // Read return. The bank word arrives two cycles after its read whatever the
+  // pipeline does in between, and a read can already be out for the next word
+  // by then. The word is therefore caught in the cycle it arrives, by stage 3
+  // if the pipeline stood still for a cycle after the read, by stage 4 if not.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret1_q <= 1'b0;
+      now3_q <= 1'b0;
+      now4_q <= 1'b0;
+    end else begin
+      ret1_q <= advance && v2_q;
+      now3_q <= ret1_q && !advance;
+      now4_q <= ret1_q && advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ret_bank_q <= bank3_q;
+    ret_chan_q <= chan3_q;
+    ret_keep_q <= keep3_q;
+  end
+
+  assign ret_word = ret_keep_q ? ram_rdata_i[ret_bank_q][WORD_W*ret_chan_q+:WORD_W] : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (now3_q) word3_q <= ret_word;
+  end
+
+  // Stage 4: read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v4_q <= 1'b0;
+    end else if (advance) begin
+      v4_q <= v3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      if (v3_q) begin
+        sof4_q  <= sof3_q;
+        eof4_q  <= eof3_q;
+        word4_q <= now3_q ? ret_word : word3_q;
+      end
+    end else if (now4_q) begin
+      word4_q <= ret_word;
+    end
+  end
+
+  // Stage 5: output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_sof_q   <= 1'b0;
       out_eof_q   <= 1'b0;
     end else if (advance) begin
-      out_valid_q <= v3_q;
-      out_sof_q   <= v3_q && sof3_q;
-      out_eof_q   <= v3_q && eof3_q;
+      out_valid_q <= v4_q;
+      out_sof_q   <= v4_q && sof4_q;
+      out_eof_q   <= v4_q && eof4_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && v3_q) begin
-      out_data_q <= keep3_q ? ram_rdata_i[bank3_q][WORD_W*chan3_q+:WORD_W] : '0;
+    if (advance && v4_q) begin
+      out_data_q <= now4_q ? ret_word : word4_q;
     end
   end
 
@@ -318,6 +381,12 @@ module fbk_rec_reader
   `FBK_ASSERT(a_record_starts, rd_valid_o && words_left_q == '0 |-> rd_sof_o)
 `endif
   `FBK_ASSERT(a_start_when_ready, rd_sof_o |-> fwd_ready_i)
+  `FBK_ASSERT(a_read_in_stage3, ret1_q |-> v3_q)
+  `FBK_ASSERT(a_return_in_stage3, now3_q |-> v3_q && !ret1_q)
+  `FBK_ASSERT(a_return_in_stage4, now4_q |-> v4_q)
+  `FBK_ASSERT(a_one_return, !(now3_q && now4_q))
+  `FBK_COVER(c_return_in_stage3, now3_q)
+  `FBK_COVER(c_return_in_stage4_waiting, now4_q && !advance)
   `FBK_ASSERT(a_stall_only_first, stall |-> out_sof_q)
   `FBK_ASSERT(a_run_bank_ready, state_q == RD_RUN |-> bank_ready_i[bank_q])
   `FBK_ASSERT(a_mask_not_empty, state_q == RD_LOAD |-> load_desc.rs.ch_mask != '0)
