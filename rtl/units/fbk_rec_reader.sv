@@ -105,6 +105,7 @@ module fbk_rec_reader
   cpx16_t                 ret_word;
 
   // Channel walk
+  desc_t                  pick_desc_q;
   desc_t                  load_desc;
   logic      [NUM_CH-1:0] mask;
   logic      [NUM_CH-1:0] above;
@@ -128,7 +129,7 @@ module fbk_rec_reader
     return bits;
   endfunction
 
-  assign load_desc     = bank_desc_i[bank_q];
+  assign load_desc     = pick_desc_q;
   assign mask          = desc_q.rs.ch_mask;
   assign above         = mask & above_mask(chan_q);
   assign first_chan    = lowest(load_desc.rs.ch_mask);
@@ -142,6 +143,14 @@ module fbk_rec_reader
   assign issue         = (state_q == RD_RUN) && advance;
   assign issue_eof     = (t_q == last_t_q);
   assign issue_release = issue_eof && desc_q.last_in_pri;
+
+  // The descriptor of the next bank is taken into a register, which keeps the
+  // bank mux out of the parameter arithmetic below. Its bank is ready at least
+  // two cycles before the reader leaves RD_IDLE, and bank_q changes only with
+  // a last read, after which stage 1 is busy for a cycle.
+  always_ff @(posedge clk_i) begin
+    pick_desc_q <= bank_desc_i[bank_q];
+  end
 
   // Record sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,6 +399,8 @@ module fbk_rec_reader
   `FBK_ASSERT(a_stall_only_first, stall |-> out_sof_q)
   `FBK_ASSERT(a_run_bank_ready, state_q == RD_RUN |-> bank_ready_i[bank_q])
   `FBK_ASSERT(a_mask_not_empty, state_q == RD_LOAD |-> load_desc.rs.ch_mask != '0)
+  `FBK_ASSERT(a_pick_current, state_q == RD_LOAD |-> load_desc == bank_desc_i[bank_q])
+  `FBK_ASSERT(a_pick_params, state_q == RD_IDLE && !v1_q |-> load_desc == bank_desc_i[bank_q] || !bank_ready_i[bank_q])
   `FBK_ASSERT_KNOWN(a_known_valid, rd_valid_o)
 
 endmodule
