@@ -150,10 +150,12 @@ Scheduler, ingress and waveform unit
 
 The scheduler presents ``nxt_*``, the configuration that a PRI start in this
 cycle would make active, from registers. The ingress pulses ``pri_start``
-on a TUSER beat with ``pri_accept`` set when ``nxt_valid`` is high and a bank
-is free. The scheduler applies a pending swap on every ``pri_start``, and on
-acceptance adds the number of enabled channels to the slot's count of records
-in flight. Egress pulses ``rec_done`` with the slot when a record's whole
+from a register in the cycle after the TUSER beat, with ``pri_accept`` set
+when ``nxt_valid`` is high and a bank is free. ``pri_accept`` is one gate
+behind ``nxt_valid``, because the ingress keeps the state of the bank that the
+next PRI would take in a register of its own. The scheduler applies a
+pending swap on every ``pri_start``, and on acceptance adds the number of
+enabled channels to the slot's count of records in flight. Egress pulses ``rec_done`` with the slot when a record's whole
 frame has left, and the count falls by one.
 
 The ingress events (``ing_evt``: DROP_OVERRUN, DROP_INACTIVE, FRAMING and

@@ -61,6 +61,7 @@ module fbk_ingress
 
   // Input register
   logic                  beat_valid_q;
+  logic                  beat_start_q;
   logic                  beat_user_q;
   logic                  beat_last_q;
   logic  [   BANK_W-1:0] beat_data_q;
@@ -82,10 +83,10 @@ module fbk_ingress
   logic                  wr_ptr_q;
   logic                  short_pend_q;
   logic                  short_pend_d;
-  ing_event_t            evt_d;
-  ing_event_t            evt_q;
 
   // Bank state
+  logic                  bank_free_q;
+  logic  [NUM_BANKS-1:0] busy_d;
   logic  [NUM_BANKS-1:0] busy_q;
   logic  [NUM_BANKS-1:0] closed_q;
   logic  [NUM_BANKS-1:0] release_bank;
@@ -149,10 +150,12 @@ module fbk_ingress
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
+      beat_start_q <= 1'b0;
       beat_user_q  <= 1'b0;
       beat_last_q  <= 1'b0;
     end else begin
       beat_valid_q <= s_axis_tvalid_i;
+      beat_start_q <= s_axis_tvalid_i && s_axis_tuser_i;
       beat_user_q  <= s_axis_tuser_i;
       beat_last_q  <= s_axis_tlast_i;
     end
@@ -172,11 +175,11 @@ module fbk_ingress
   end
 
   // Framing
-  assign beat_start = beat_valid_q && beat_user_q;
+  assign beat_start = beat_start_q;
   assign beat_cont = beat_valid_q && !beat_user_q && open_q;
   assign beat_stray = beat_valid_q && !beat_user_q && !open_q;
   assign close_prev = beat_start && open_q;
-  assign accept = beat_start && nxt_valid_i && !busy_q[wr_ptr_q];
+  assign accept = beat_start && nxt_valid_i && bank_free_q;
 
   always_comb begin
     open_d      = open_q;
@@ -219,11 +222,14 @@ module fbk_ingress
   assign short_open = close_open && (open_rx < open_nrec_q);
   assign short_new  = close_new && (nxt_rs_i.n_rec > REC_W'(1));
 
+  ing_event_t evt_d;
+  ing_event_t evt_q;
+
   // Two short PRIs can close on one beat (an open PRI cut by a one-beat PRI),
   // so the second event is sent a cycle later. The beat after that cannot
   // close two PRIs, so one pending flag is enough.
   always_comb begin
-    evt_d.drop_overrun  = beat_start && nxt_valid_i && busy_q[wr_ptr_q];
+    evt_d.drop_overrun  = beat_start && nxt_valid_i && !bank_free_q;
     evt_d.drop_inactive = beat_start && !nxt_valid_i;
     evt_d.framing       = close_prev || beat_stray;
     evt_d.short_pri     = short_open || short_new || short_pend_q;
@@ -238,8 +244,7 @@ module fbk_ingress
     else evt_q <= evt_d;
   end
 
-  assign evt_o = evt_q;
-
+  assign evt_o        = evt_q;
   assign pri_start_o  = beat_start;
   assign pri_accept_o = accept;
 
@@ -267,6 +272,21 @@ module fbk_ingress
     end
   end
 
+  // The bank that the next PRI would take is known a cycle ahead, so the
+  // acceptance is a single gate behind nxt_valid_i.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      busy_d[b] = busy_q[b];
+      if (accept && wr_ptr_q == 1'(b)) busy_d[b] = 1'b1;
+      if (release_bank[b]) busy_d[b] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) bank_free_q <= 1'b1;
+    else bank_free_q <= !busy_d[wr_ptr_q^accept];
+  end
+
   // Bank state and descriptors
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     always_ff @(posedge clk_i or negedge rst_n) begin
@@ -275,8 +295,8 @@ module fbk_ingress
         closed_q[b]    <= 1'b0;
         bank_desc_q[b] <= '0;
       end else begin
+        busy_q[b] <= busy_d[b];
         if (accept && wr_ptr_q == 1'(b)) begin
-          busy_q[b]                  <= 1'b1;
           bank_desc_q[b].seq         <= seq_q;
           bank_desc_q[b].slot        <= nxt_slot_i;
           bank_desc_q[b].bank        <= 1'(b);
@@ -291,7 +311,6 @@ module fbk_ingress
           closed_q[b]         <= 1'b1;
         end
         if (release_bank[b]) begin
-          busy_q[b]   <= 1'b0;
           closed_q[b] <= 1'b0;
         end
       end
@@ -380,14 +399,26 @@ module fbk_ingress
       .rd_desc_o     (reader_desc)
   );
 
+  // The record's shift is registered beside the reader's descriptor, which
+  // settles at least five cycles before the record's first word leaves.
+  logic [3:0] in_shift_q;
+
+  always_ff @(posedge clk_i) begin
+    in_shift_q <= input_shift(bank_max_q[reader_desc.bank][reader_desc.chan]);
+  end
+
   always_comb begin
     rd_desc_o = reader_desc;
-    rd_desc_o.in_shift = input_shift(bank_max_q[reader_desc.bank][reader_desc.chan]);
+    rd_desc_o.in_shift = in_shift_q;
   end
 
   // Assertions
   `FBK_ASSERT(a_tready_high, $past(rst_n) |-> s_axis_tready_o, clk_i, rst_n)
   `FBK_ASSERT(a_accept_on_start, pri_accept_o |-> pri_start_o, clk_i, rst_n)
+  `FBK_ASSERT(a_start_is_beat, beat_start_q == (beat_valid_q && beat_user_q), clk_i, rst_n)
+  `FBK_ASSERT(a_free_is_next_bank, bank_free_q == !busy_q[wr_ptr_q], clk_i, rst_n)
+  `FBK_ASSERT(a_shift_on_first, rd_sof_o |-> rd_desc_o.in_shift == input_shift(
+                                bank_max_q[reader_desc.bank][reader_desc.chan]), clk_i, rst_n)
   `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0, clk_i, rst_n)
   `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q, clk_i, rst_n)
   `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q], clk_i, rst_n)

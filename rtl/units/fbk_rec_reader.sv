@@ -369,9 +369,10 @@ module fbk_rec_reader
     end
   end
 
+  // A last word never waits, since records are at least 256 words long
   assign rd_valid_o = out_valid_q && advance;
-  assign rd_sof_o   = rd_valid_o && out_sof_q;
-  assign rd_eof_o   = rd_valid_o && out_eof_q;
+  assign rd_sof_o   = out_sof_q && fwd_ready_i;
+  assign rd_eof_o   = out_eof_q;
   assign rd_data_o  = out_data_q;
   assign rd_desc_o  = desc_q;
 
@@ -397,10 +398,14 @@ module fbk_rec_reader
   `FBK_COVER(c_return_in_stage3, now3_q)
   `FBK_COVER(c_return_in_stage4_waiting, now4_q && !advance)
   `FBK_ASSERT(a_stall_only_first, stall |-> out_sof_q)
+  `FBK_ASSERT(a_first_not_last, out_valid_q |-> !(out_sof_q && out_eof_q))
+  `FBK_ASSERT(a_flags_valid, out_sof_q || out_eof_q |-> out_valid_q)
   `FBK_ASSERT(a_run_bank_ready, state_q == RD_RUN |-> bank_ready_i[bank_q])
   `FBK_ASSERT(a_mask_not_empty, state_q == RD_LOAD |-> load_desc.rs.ch_mask != '0)
   `FBK_ASSERT(a_pick_current, state_q == RD_LOAD |-> load_desc == bank_desc_i[bank_q])
-  `FBK_ASSERT(a_pick_params, state_q == RD_IDLE && !v1_q |-> load_desc == bank_desc_i[bank_q] || !bank_ready_i[bank_q])
+  `FBK_ASSERT(
+      a_pick_params,
+      state_q == RD_IDLE && !v1_q |-> load_desc == bank_desc_i[bank_q] || !bank_ready_i[bank_q])
   `FBK_ASSERT_KNOWN(a_known_valid, rd_valid_o)
 
 endmodule
