@@ -74,6 +74,23 @@ contiguously: ``rd_valid`` is high for exactly N_fft cycles, ``rd_sof`` on the
 first and ``rd_eof`` on the last, with ``rd_desc`` valid on the first beat.
 The words come in ``brev_n`` order.
 
+Each record bank is 16 macros deep, and the bank wrapper registers every
+request next to each group of eight macro rows (``GROUP_ROWS``), writes and
+reads alike. A write therefore lands a cycle after the beat's store decision
+and a read returns two cycles after its enable. The reader's pipeline has
+five stages: record position, bank address and read, read in flight, read
+data, and the output register. The bank word arrives two cycles after the
+read even when the pipeline stands with a first word waiting at the output,
+so stage 3 or stage 4 catches it in the cycle it arrives. A bank is released
+with its last read, and a write of the next PRI to that bank passes the same
+request register a cycle or more later, so the read still sees the old data.
+
+With the reader idle and ``fwd_ready`` high, ``rd_sof`` of a PRI's first
+record is high 11 cycles after the cycle of its TLAST beat (or of the TUSER
+beat that closes it) at the input. Four of these cycles go to closing the
+bank and the input shift maximum, two to loading the record parameters and
+five to the pipeline. Before the two-cycle bank read it was 10 cycles.
+
 Spectrum hand-over, forward to multiplier
 -----------------------------------------
 
@@ -151,11 +168,19 @@ Scheduler, ingress and waveform unit
 
 The scheduler presents ``nxt_*``, the configuration that a PRI start in this
 cycle would make active, from registers. The ingress pulses ``pri_start``
-on a TUSER beat with ``pri_accept`` set when ``nxt_valid`` is high and a bank
-is free. The scheduler applies a pending swap on every ``pri_start``, and on
-acceptance adds the number of enabled channels to the slot's count of records
-in flight. Egress pulses ``rec_done`` with the slot when a record's whole
+from a register in the cycle after the TUSER beat, with ``pri_accept`` set
+when ``nxt_valid`` is high and a bank is free. ``pri_accept`` is one gate
+behind ``nxt_valid``, because the ingress keeps the state of the bank that the
+next PRI would take in a register of its own. The scheduler applies a
+pending swap on every ``pri_start``, and on acceptance adds the number of
+enabled channels to the slot's count of records in flight. Egress pulses ``rec_done`` with the slot when a record's whole
 frame has left, and the count falls by one.
+
+The ingress events (``ing_evt``: DROP_OVERRUN, DROP_INACTIVE, FRAMING and
+SHORT_PRI) leave the ingress from a register, one cycle after ``pri_start``
+for a drop. The register block counts them and sets their interrupt bits at
+the end of the cycle in which they arrive, so all four show two cycles after
+the cycle in which the ingress decodes the beat (see Register interface).
 
 A waveform commit is passed as ``wc_start`` with the slot sizes. The waveform
 unit answers ``wc_done`` with CAUSE_NONE (READY), CAUSE_ZERO_ENERGY or
@@ -169,3 +194,12 @@ decodes it in the first access cycle. PREADY, PRDATA and PSLVERR are set from
 that decode and are high in the second access cycle, so every access but a
 CMD write has one wait state. A NOISE_LO read captures the channel's other
 words in the decode cycle, together with its own read data.
+
+An input beat in cycle t is decoded by the ingress in cycle t + 1, and its
+event reaches the register block in cycle t + 2. The counter and the
+interrupt bit change at the end of that cycle, so IRQ_STATUS, ``irq_o`` and
+the counter show it from cycle t + 3, and a read sees it when its first
+access cycle is t + 3 or later (PREADY high in t + 4 or later). This is one
+cycle later than before the ingress registered its events. When a TUSER beat
+closes an open short PRI and is itself a one-beat short PRI, the second
+SHORT_PRI count follows a cycle later.
