@@ -28,6 +28,15 @@ module tb_top;
     #1ps sys.rst_ni = 1'b0;
   end
 
+  // A unit's reset stage that starts at 1 behind a synchronizer that starts at 0 sees no falling edge, so
+  // it only clears at the first clock edge, as a level-sensitive clear pin would have done at once. The
+  // engine's assertions therefore wait for two edges of the reset before they start.
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk_i);
+    #0.1ns $asserton(0, u_dut);
+  end
+
   fbk_top u_dut (
     .clk_i           (clk_i),
     .rst_ni          (sys.rst_ni),
