@@ -31,6 +31,8 @@ module fbk_fifo #(
   logic [PTR_W-1:0] rd_ptr_d;
   logic [PTR_W-1:0] rd_ptr_q;
   logic read_step;
+  logic empty_d;
+  logic empty_q;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
@@ -51,15 +53,20 @@ module fbk_fifo #(
       level_q  <= '0;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
+      empty_q  <= 1'b1;
     end else begin
       level_q  <= level_d;
       wr_ptr_q <= wr_ptr_d;
       rd_ptr_q <= rd_ptr_d;
+      empty_q  <= empty_d;
     end
   end
 
+  // The empty flag is a register of its own, so that a valid output built
+  // from it leaves the unit straight from a flop
   assign level_o = level_q;
   assign full_o  = (32'(level_q) == DEPTH);
+  assign empty_o = empty_q;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
@@ -71,7 +78,9 @@ module fbk_fifo #(
 
     assign read_step = pop_i;
     assign rdata_o   = mem_q[rd_ptr_q];
-    assign empty_o   = (level_q == '0);
+    assign empty_d   = (level_d == '0);
+
+    `FBK_ASSERT(a_empty_flag, empty_q == (level_q == '0))
 
   end else begin : g_ram
 
@@ -136,7 +145,9 @@ module fbk_fifo #(
     end
 
     assign rdata_o = out_q[0];
-    assign empty_o = (out_count_q == '0);
+    assign empty_d = (out_count_d == '0);
+
+    `FBK_ASSERT(a_empty_flag, empty_q == (out_count_q == '0))
 
     `FBK_ASSERT(a_out_count_bound, 32'(out_count_q) + 32'(read_pending_q) <= OUT_DEPTH)
     `FBK_ASSERT(a_level_sum, 32'(level_q) == 32'(stored_q) + 32'(read_pending_q) + 32'(out_count_q))
