@@ -2,10 +2,10 @@
 // frames that fall in the record's range window, applies the blind-range gain
 // and aligns them to 32-bit I and Q with saturation, then queues them for the
 // output stream and the noise estimator. The gain read is issued with the take,
-// and its data arrives two cycles later, when the word has moved from the input
-// register to the gain wait register. The pipeline behind the input register
-// never stalls, so adv drops early enough that the FIFO can absorb every word
-// still in flight.
+// and its data arrives three cycles later, when the word has moved from the
+// input register through two gain wait registers. The pipeline behind the
+// input register never stalls, so adv drops early enough that the FIFO can
+// absorb every word still in flight.
 module fbk_egress
   import fbk_pkg::*;
 (
@@ -54,10 +54,10 @@ module fbk_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BOUND_W = IDX_W + 1;
 
-  // Stages from the input register to the FIFO push: input, gain wait, then
-  // three multiply and four alignment stages in the gain stage
+  // Stages from the input register to the FIFO push: input, two gain waits,
+  // then three multiply and four alignment stages in the gain stage
   localparam int unsigned GAIN_STAGES = 7;
-  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 2;
+  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 3;
   // Words that can still be pushed after a cycle that sees the FIFO level: the
   // pipeline contents, the word taken in that cycle and those taken while the
   // lowered adv is still on its way through the root and the leaves
@@ -113,12 +113,17 @@ module fbk_egress
   logic [BOUND_W-1:0] gate_end;
   tag_t win_tag;
 
-  // Gain wait register
+  // Gain wait registers
   logic wait_valid_q;
   tag_t wait_tag_q;
   cpx_inv_t wait_data_q;
   exp_t wait_exp_q;
   logic wait_gain_q;
+  logic late_valid_q;
+  tag_t late_tag_q;
+  cpx_inv_t late_data_q;
+  exp_t late_exp_q;
+  logic late_gain_q;
 
   // Gain and alignment
   logic scaled_valid;
@@ -169,7 +174,7 @@ module fbk_egress
     end
   end
 
-  // Gain read, one cycle ahead of the word
+  // Gain read, ahead of the word
   assign blind_len = BOUND_W'(in_frame_i.desc.rs.m) << in_frame_i.desc.wc.u_log2;
   assign use_gain = in_frame_i.desc.rs.zmf && (BOUND_W'(bin) < blind_len);
   assign gain_rd_en_o = take && use_gain;
@@ -193,8 +198,13 @@ module fbk_egress
 
   // Gain wait
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) wait_valid_q <= 1'b0;
-    else wait_valid_q <= in_valid_q;
+    if (!rst_n) begin
+      wait_valid_q <= 1'b0;
+      late_valid_q <= 1'b0;
+    end else begin
+      wait_valid_q <= in_valid_q;
+      late_valid_q <= wait_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -202,6 +212,10 @@ module fbk_egress
     wait_data_q <= in_data_q;
     wait_exp_q  <= in_exp_q;
     wait_gain_q <= in_gain_q;
+    late_tag_q  <= wait_tag_q;
+    late_data_q <= wait_data_q;
+    late_exp_q  <= wait_exp_q;
+    late_gain_q <= wait_gain_q;
   end
 
   // Gain and alignment
@@ -211,11 +225,11 @@ module fbk_egress
   ) u_gain (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .valid_i  (wait_valid_q),
-      .tag_i    (wait_tag_q),
-      .data_i   (wait_data_q),
-      .exp_i    (wait_exp_q),
-      .gain_en_i(wait_gain_q),
+      .valid_i  (late_valid_q),
+      .tag_i    (late_tag_q),
+      .data_i   (late_data_q),
+      .exp_i    (late_exp_q),
+      .gain_en_i(late_gain_q),
       .gain_i   (gain_rd_data_i),
       .valid_o  (scaled_valid),
       .tag_o    (scaled_tag),

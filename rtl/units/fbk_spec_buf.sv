@@ -73,6 +73,7 @@ module fbk_spec_buf
   logic                          done_ptr_q;
   logic       [   NUM_BANKS-1:0] rd_pick_q   [NUM_BUFS];
   cpx_fwd_t                      rd_hold_q;
+  cpx_fwd_t                      rd_word;
   logic                          rd_fresh;
   logic                          pass_sel_q;
   desc_t                         desc_q      [NUM_BUFS];
@@ -185,25 +186,28 @@ module fbk_spec_buf
     end
   end
 
-  // Multiplier read data. A split pass can read the bank of the multiplier's
-  // last read once that buffer is freed and refilled, so the word is kept in
-  // a hold register from the cycle after the read until the next read.
+  // Multiplier read data. The word is taken from its bank into a register
+  // the cycle after the read and leaves from there, two cycles after the
+  // read. The register also holds it until the next read returns, because a
+  // split pass can read the bank once that buffer is freed and refilled.
   always_comb begin
     rd_fresh = 1'b0;
-    spec_rd_data_o = rd_hold_q;
+    rd_word  = rd_hold_q;
     for (int unsigned b = 0; b < NUM_BUFS; b++) begin
       for (int unsigned h = 0; h < NUM_BANKS; h++) begin
         if (rd_pick_q[b][h]) begin
           rd_fresh = 1'b1;
-          spec_rd_data_o = rdata[b][h];
+          rd_word  = rdata[b][h];
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_fresh) rd_hold_q <= spec_rd_data_o;
+    if (rd_fresh) rd_hold_q <= rd_word;
   end
+
+  assign spec_rd_data_o = rd_hold_q;
 
   assign pass_rdata_lo_o = rdata[pass_sel_q][0];
   assign pass_rdata_hi_o = rdata[pass_sel_q][1];
@@ -221,7 +225,7 @@ module fbk_spec_buf
   `FBK_ASSERT(a_read_in_record,
               spec_rd_en_i |-> (spec_rd_addr_i & ~((half_q[done_ptr_q] << 1) - 1'b1)) == '0)
   `FBK_ASSERT(a_read_known, spec_rd_en_i |-> !$isunknown(spec_rd_addr_i))
-  `FBK_ASSERT(a_read_holds, !spec_rd_en_i |=> $stable(spec_rd_data_o))
+  `FBK_ASSERT(a_read_holds, !rd_fresh |=> $stable(spec_rd_data_o))
   `FBK_ASSERT(a_pass_known, pass_en_i |-> !$isunknown({pass_we_i, pass_buf_i}))
   `FBK_COVER(c_both_waiting, state_q[0] == BUF_FULL && state_q[1] == BUF_FULL)
   `FBK_COVER(c_fill_while_taken, wr_en_i && state_q[!land_ptr_q] == BUF_TAKEN)

@@ -83,7 +83,7 @@ module fbk_specmul
   localparam int unsigned PROD_W = CP_W + GMOP_W;
 
   // Pipeline stages, counted in adv cycles after the read
-  localparam int unsigned ST_RAM = 2;
+  localparam int unsigned ST_RAM = 3;
   localparam int unsigned ST_A1 = ST_RAM + 1;
   localparam int unsigned ST_A2 = ST_A1 + 1;
   localparam int unsigned ST_CP = ST_A2 + CMUL_LAT;
@@ -164,7 +164,7 @@ module fbk_specmul
   logic                           vld_q         [1:LAT];
   logic                           sof_q         [1:LAT];
   logic                           tag_q         [1:LAT];
-  logic                           zero_q;
+  logic                           zero_q        [1:ST_RAM];
 
   // Channel planning
   assign ch_idle     = !ch_busy && !ch_done;
@@ -385,61 +385,91 @@ module fbk_specmul
         sof_q[s] <= 1'b0;
         tag_q[s] <= 1'b0;
       end
-      zero_q <= 1'b0;
+      for (int s = 1; s <= ST_RAM; s++) zero_q[s] <= 1'b0;
     end else if (adv_q) begin
       vld_q[1] <= active_q;
       sof_q[1] <= active_q && (w_q == '0);
       tag_q[1] <= id_q;
-      zero_q   <= wave_q && (IDX_W'(j_q) >= lu_q);
+      zero_q[1] <= wave_q && (IDX_W'(j_q) >= lu_q);
       for (int s = 2; s <= LAT; s++) begin
         vld_q[s] <= vld_q[s-1];
         sof_q[s] <= sof_q[s-1];
         tag_q[s] <= tag_q[s-1];
       end
+      for (int s = 2; s <= ST_RAM; s++) zero_q[s] <= zero_q[s-1];
     end
   end
 
-  // Read wait. The replica read takes two cycles and adv may drop in
-  // between, so its data is caught in a two-word buffer and meets its word at
-  // ST_RAM. The spectrum word and the zero flag wait one stage beside it.
-  logic     [1:0] rep_wait_q;
-  cpx_inv_t       rep_buf_q   [2];
-  logic           rep_wr_q;
-  logic           rep_rd_q;
-  logic     [1:0] rep_count_q;
-  logic           rep_push;
-  logic           rep_pop;
-  cpx_inv_t       rep_head;
-  cpx_fwd_t       spec_wait_q;
-  logic           zero_wait_q;
+  // Read catch. The replica returns three cycles after the issue and the
+  // spectrum two, whatever adv does in between, so both are caught in a
+  // buffer and taken out at ST_RAM, the third adv cycle after the issue. At
+  // most ST_RAM words can have returned and not yet been taken. The spectrum
+  // word waits one cycle first, so that both halves of an entry arrive
+  // together. The buffer is bypassed when it is empty, which is the case
+  // while adv stays high.
+  localparam int unsigned CATCH_DEPTH = ST_RAM;
+  localparam int unsigned CATCH_PTR_W = $clog2(CATCH_DEPTH);
+  localparam int unsigned CATCH_CNT_W = $clog2(CATCH_DEPTH + 1);
 
-  assign rep_push = rep_wait_q[1];
-  assign rep_pop  = adv_q && vld_q[ST_RAM];
-  assign rep_head = (rep_count_q == '0) ? rep_rd_data_i : rep_buf_q[rep_rd_q];
+  typedef struct packed {
+    cpx_inv_t rep;
+    cpx_fwd_t spec;
+  } catch_t;
+
+  logic     [     ST_RAM-1:0] rd_wait_q;
+  cpx_fwd_t                   spec_late_q;
+  catch_t                     catch_q          [CATCH_DEPTH];
+  logic     [CATCH_PTR_W-1:0] catch_wr_q;
+  logic     [CATCH_PTR_W-1:0] catch_rd_q;
+  logic     [CATCH_CNT_W-1:0] catch_count_q;
+  logic                       catch_push;
+  logic                       catch_pop;
+  catch_t                     catch_in;
+  catch_t                     catch_head;
+
+  function automatic logic [CATCH_PTR_W-1:0] catch_next(input logic [CATCH_PTR_W-1:0] ptr);
+    return (32'(ptr) == CATCH_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign catch_push = rd_wait_q[ST_RAM-1];
+  assign catch_pop  = adv_q && vld_q[ST_RAM];
+  assign catch_in   = '{rep: rep_rd_data_i, spec: spec_late_q};
+  // The read pointer never reaches 3, so the head mux decodes it to the
+  // three entries rather than index past the array
+  always_comb begin
+    catch_head = catch_q[0];
+    for (int unsigned e = 1; e < CATCH_DEPTH; e++) begin
+      if (32'(catch_rd_q) == e) catch_head = catch_q[e];
+    end
+    if (catch_count_q == '0) catch_head = catch_in;
+  end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      rep_wait_q  <= '0;
-      rep_wr_q    <= 1'b0;
-      rep_rd_q    <= 1'b0;
-      rep_count_q <= '0;
-      zero_wait_q <= 1'b0;
+      rd_wait_q     <= '0;
+      catch_wr_q    <= '0;
+      catch_rd_q    <= '0;
+      catch_count_q <= '0;
     end else begin
-      rep_wait_q  <= {rep_wait_q[0], issue};
-      rep_count_q <= rep_count_q + 2'(rep_push) - 2'(rep_pop);
-      if (rep_push) rep_wr_q <= !rep_wr_q;
-      if (rep_pop) rep_rd_q <= !rep_rd_q;
-      if (adv_q) zero_wait_q <= zero_q;
+      rd_wait_q     <= {rd_wait_q[ST_RAM-2:0], issue};
+      catch_count_q <= catch_count_q + CATCH_CNT_W'(catch_push) - CATCH_CNT_W'(catch_pop);
+      if (catch_push) catch_wr_q <= catch_next(catch_wr_q);
+      if (catch_pop) catch_rd_q <= catch_next(catch_rd_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rep_push) rep_buf_q[rep_wr_q] <= rep_rd_data_i;
-    if (adv_q) spec_wait_q <= spec_rd_data_i;
+    if (rd_wait_q[ST_RAM-2]) spec_late_q <= spec_rd_data_i;
+    if (catch_push) catch_q[catch_wr_q] <= catch_in;
   end
 
-  `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop), clk_i, rst_n)
-  `FBK_ASSERT(a_rep_buf_data, rep_pop |-> rep_count_q != '0 || rep_push, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_room,
+              32'(catch_count_q) + 32'(catch_push) <= CATCH_DEPTH + 32'(catch_pop), clk_i, rst_n)
+  `FBK_ASSERT(a_catch_data, catch_pop |-> catch_count_q != '0 || catch_push, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_order, catch_count_q != '0 |-> catch_rd_q != catch_wr_q || 32'(catch_count_q) == CATCH_DEPTH,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_catch_ptr_range, 32'(catch_rd_q) < CATCH_DEPTH && 32'(catch_wr_q) < CATCH_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_empty_bypass, catch_count_q == '0 |-> catch_rd_q == catch_wr_q, clk_i, rst_n)
 
   // Stage A1: stored spectrum shift, and the frame input Y
   logic                    a1_wave;
@@ -455,19 +485,19 @@ module fbk_specmul
   assign a1_wave = prm_wave_q[tag_q[ST_RAM]];
   assign a1_left = prm_sa_left_q[tag_q[ST_RAM]];
   assign a1_amt  = prm_sa_amt_q[tag_q[ST_RAM]];
-  assign rep_re  = rep_head.re;
-  assign rep_im  = rep_head.im;
+  assign rep_re  = catch_head.rep.re;
+  assign rep_im  = catch_head.rep.im;
 
   always_ff @(posedge clk_i) begin
     if (adv_q) begin
       a1_re_q <= a1_left ? V_W'(rep_re <<< a1_amt) : V_W'(rep_re >>> a1_amt);
       a1_im_q <= a1_left ? V_W'(rep_im <<< a1_amt) : V_W'(rep_im >>> a1_amt);
       if (a1_wave) begin
-        y1_re_q <= zero_wait_q ? '0 : WF_SCALE;
+        y1_re_q <= zero_q[ST_RAM] ? '0 : WF_SCALE;
         y1_im_q <= '0;
       end else begin
-        y1_re_q <= spec_wait_q.re;
-        y1_im_q <= spec_wait_q.im;
+        y1_re_q <= catch_head.spec.re;
+        y1_im_q <= catch_head.spec.im;
       end
     end
   end

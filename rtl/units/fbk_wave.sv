@@ -448,6 +448,10 @@ module fbk_wave
   logic rep_rd_slot_q;
   logic gain_rd_q;
   logic gain_rd_slot_q;
+  logic rep_back_q;
+  logic gain_back_q;
+  cpx_inv_t rep_out_q;
+  logic [GAIN_W-1:0] gain_out_q;
 
   always_comb begin
     pass_en = pre_ram_en || wb_we || post_ram_en;
@@ -500,20 +504,32 @@ module fbk_wave
       rep_rd_slot_q <= 1'b0;
       gain_rd_q <= 1'b0;
       gain_rd_slot_q <= 1'b0;
+      rep_back_q <= 1'b0;
+      gain_back_q <= 1'b0;
     end else begin
       rep_rd_q <= rep_rd_en_i;
       rep_rd_slot_q <= rep_rd_slot_i;
       gain_rd_q <= gain_rd_en_i;
       gain_rd_slot_q <= gain_rd_slot_i;
+      rep_back_q <= rep_rd_q;
+      gain_back_q <= gain_rd_q;
       if (rep_rd_q) rep_sel_q <= rep_rd_slot_q;
       if (fold_rd_en_i) fold_sel_q <= fold_rd_slot_i;
       if (gain_rd_q) gain_sel_q <= gain_rd_slot_q;
     end
   end
 
-  assign rep_rd_data_o = rep_rdata[rep_sel_q];
+  // Replica and gain read data leave from a register, loaded when a read
+  // returns from the slots. The slot mux behind the macros is too slow to
+  // drive the other unit directly.
+  always_ff @(posedge clk_i) begin
+    if (rep_back_q) rep_out_q <= rep_rdata[rep_sel_q];
+    if (gain_back_q) gain_out_q <= gain_rdata[gain_sel_q];
+  end
+
+  assign rep_rd_data_o = rep_out_q;
   assign fold_rd_data_o = fold_rdata[fold_sel_q];
-  assign gain_rd_data_o = gain_rdata[gain_sel_q];
+  assign gain_rd_data_o = gain_out_q;
   assign pass_rdata = rep_rdata[slot_q];
 
   // Assertions
@@ -528,6 +544,8 @@ module fbk_wave
   `FBK_ASSERT(a_wb_in_range, wb_fire |-> wb_addr < size_q, clk_i, rst_n)
   `FBK_ASSERT(a_pass_single, $onehot0({pre_ram_en, wb_we, post_ram_en}), clk_i, rst_n)
   `FBK_ASSERT(a_pass_computing, pass_en |-> slot_state_i[slot_q] == SLOT_COMPUTING, clk_i, rst_n)
+  `FBK_ASSERT(a_rep_read_holds, !rep_back_q |=> $stable(rep_rd_data_o), clk_i, rst_n)
+  `FBK_ASSERT(a_gain_read_holds, !gain_back_q |=> $stable(gain_rd_data_o), clk_i, rst_n)
   `FBK_ASSERT(a_gain_read_no_write,
               gain_rd_en_i |-> !(tbl_wr_en && tbl_wr_gain && tbl_wr_slot == gain_rd_slot_i), clk_i, rst_n)
   `FBK_ASSERT(a_result_cause,
