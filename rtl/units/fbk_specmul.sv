@@ -611,9 +611,19 @@ module fbk_specmul
     end
   end
 
+  // Output header. The bank that a frame start writes is never the one of a
+  // word in the pipeline, because every frame is longer than the pipeline, so
+  // the header can be taken a stage early.
+  inv_frame_t out_hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) out_hdr_q <= '0;
+    else if (adv_q) out_hdr_q <= hdr_q[tag_q[LAT-1]];
+  end
+
   assign inv_valid_o = vld_q[LAT];
-  assign inv_sof_o   = vld_q[LAT] && sof_q[LAT];
-  assign inv_frame_o = hdr_q[tag_q[LAT]];
+  assign inv_sof_o   = sof_q[LAT];
+  assign inv_frame_o = out_hdr_q;
 
   // Assertions
 `ifdef FBK_ASSERTIONS_ON
@@ -640,6 +650,8 @@ module fbk_specmul
       a_mant_range,
       adv_q && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
 `endif
+  `FBK_ASSERT(a_sof_valid, sof_q[LAT] |-> vld_q[LAT], clk_i, rst_n)
+  `FBK_ASSERT(a_out_hdr, inv_frame_o == hdr_q[tag_q[LAT]], clk_i, rst_n)
   `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i, clk_i, rst_n)
   `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q, clk_i, rst_n)
   `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q, clk_i, rst_n)
