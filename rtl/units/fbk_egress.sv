@@ -82,8 +82,14 @@ module fbk_egress
     logic [OUT_W-1:0] i;
   } beat_t;
 
+  // Stall leaves: the input data register and the rest of the front
+  localparam int unsigned ADV_FRONT = 0;
+  localparam int unsigned ADV_DATA = 1;
+  localparam int unsigned ADV_LEAVES = 2;
+
   logic adv_root_q;
-  logic adv_q;
+  logic [ADV_LEAVES-1:0] adv_q;
+  logic take_data;
   logic take;
   logic [IDX_W-1:0] bin_count_q;
   logic [IDX_W-1:0] bin;
@@ -142,7 +148,8 @@ module fbk_egress
   logic [LEVEL_W-1:0] fifo_level;
 
   // Input and bin count
-  assign take = in_valid_i && adv_q && !in_frame_i.wave;
+  assign take = in_valid_i && adv_q[ADV_FRONT] && !in_frame_i.wave;
+  assign take_data = in_valid_i && adv_q[ADV_DATA] && !in_frame_i.wave;
   assign bin  = in_sof_i ? '0 : bin_count_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -156,8 +163,8 @@ module fbk_egress
   end
 
   always_ff @(posedge clk_i) begin
+    if (take_data) in_data_q <= in_data_i;
     if (take) begin
-      in_data_q <= in_data_i;
       in_bin_q <= bin;
       in_eof_q <= in_eof_i;
       in_exp_q <= in_frame_i.exp;
@@ -301,15 +308,16 @@ module fbk_egress
   // the FIFO's data words are not reset
   assign m_axis_tlast_o  = m_axis_tvalid_o && pop_beat.last;
 
-  // Stall root and this unit's leaf
+  // Stall root and this unit's leaves
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      adv_root_q <= 1'b0;
-      adv_q <= 1'b0;
-    end else begin
-      adv_root_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
-      adv_q <= adv_root_q;
-    end
+    if (!rst_n) adv_root_q <= 1'b0;
+    else adv_root_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= '0;
+    else adv_q <= {ADV_LEAVES{adv_root_q}};
   end
 
   assign adv_o = adv_root_q;
@@ -322,7 +330,9 @@ module fbk_egress
   `FBK_ASSERT_HOLD(a_axis_hold, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tuser_o,
                                                                    m_axis_tlast_o}, clk_i, rst_n)
   `FBK_ASSERT(a_fifo_no_overflow, push |-> !fifo_full, clk_i, rst_n)
-  `FBK_ASSERT(a_headroom, adv_q |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
+  `FBK_ASSERT(a_take_data, take_data == take, clk_i, rst_n)
+  `FBK_ASSERT(a_headroom, adv_q[ADV_FRONT] |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH, clk_i, rst_n)
   `FBK_ASSERT(a_frame_start, take && !in_sof_i |-> bin_count_q != '0, clk_i, rst_n)
   `FBK_ASSERT(a_frame_length, take && in_eof_i |-> 32'(bin) == (1 << in_frame_i.n_log2) - 1, clk_i, rst_n)
   `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2), clk_i, rst_n)
@@ -332,9 +342,9 @@ module fbk_egress
   `FBK_ASSERT(a_gain_rd_in_table, gain_rd_en_o |-> 32'(bin) < GAIN_MAX_N, clk_i, rst_n)
   `FBK_ASSERT(a_last_emitted, scaled_valid && scaled_tag.last |-> scaled_tag.emit, clk_i, rst_n)
   `FBK_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i, clk_i, rst_n)
-  `FBK_COVER(c_stall, !adv_q && in_valid_i, clk_i, rst_n)
+  `FBK_COVER(c_stall, !adv_q[ADV_FRONT] && in_valid_i, clk_i, rst_n)
   `FBK_COVER(c_saturation, sat_evt_o, clk_i, rst_n)
   `FBK_COVER(c_gain_read, gain_rd_en_o, clk_i, rst_n)
-  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q), clk_i, rst_n)
+  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q[ADV_FRONT]), clk_i, rst_n)
 
 endmodule

@@ -58,12 +58,24 @@ module fbk_specmul
       .rst_no(rst_n)
   );
 
-  // Stall leaf, one register level behind the root in egress
-  logic adv_q;
+  // Stall leaves, one register level behind the root in egress. Each copy
+  // drives one group of pipeline enables, and keep stops synthesis from
+  // merging the copies back into one flop that drives them all.
+  localparam int unsigned ADV_CTRL = 0;
+  localparam int unsigned ADV_READ = 1;
+  localparam int unsigned ADV_CMUL = 2;
+  localparam int unsigned ADV_GAIN_RE = 3;
+  localparam int unsigned ADV_GAIN_IM = 4;
+  localparam int unsigned ADV_OUT = 5;
+  localparam int unsigned ADV_PLAN = 6;
+  localparam int unsigned ADV_LEAVES = 7;
 
+  logic [ADV_LEAVES-1:0] adv_q;
+
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) adv_q <= 1'b0;
-    else adv_q <= adv_i;
+    if (!rst_n) adv_q <= '0;
+    else adv_q <= {ADV_LEAVES{adv_i}};
   end
   /* verilator lint_on SYNCASYNCNET */
 
@@ -168,7 +180,7 @@ module fbk_specmul
 
   // Channel planning
   assign ch_idle     = !ch_busy && !ch_done;
-  assign spec_take_o = adv_q && spec_valid_i && ch_idle;
+  assign spec_take_o = adv_q[ADV_CTRL] && spec_valid_i && ch_idle;
   assign take_info   = slot_info_i[spec_desc_i.slot];
 
   fbk_scale_plan #(
@@ -176,7 +188,7 @@ module fbk_specmul
   ) u_plan_ch (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_q),
+      .en_i     (adv_q[ADV_PLAN]),
       .start_i  (spec_take_o),
       .clear_i  (start_frame && pick_ch),
       .peak_i   (spec_stats_i.peak),
@@ -204,7 +216,7 @@ module fbk_specmul
   // Waveform planning. A dropped request clears the plan in any cycle, so a
   // later request never finds a stale one.
   assign wf_req_cfg    = slot_info_i[wf_slot_i].cfg;
-  assign wf_plan_start = adv_q && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
+  assign wf_plan_start = adv_q[ADV_CTRL] && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
   assign wf_plan_clear = !wf_req_i || (start_frame && pick_wave);
 
   fbk_scale_plan #(
@@ -212,7 +224,7 @@ module fbk_specmul
   ) u_plan_wf (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_q),
+      .en_i     (adv_q[ADV_PLAN]),
       .start_i  (wf_plan_start),
       .clear_i  (wf_plan_clear),
       .peak_i   (wf_pb_i),
@@ -247,13 +259,13 @@ module fbk_specmul
         wf_taken_q <= 1'b0;
         wf_wait_q  <= '0;
         urgent_q   <= 1'b0;
-      end else if (adv_q) begin
+      end else if (adv_q[ADV_CTRL]) begin
         if (start_frame && pick_wave) wf_taken_q <= 1'b1;
         if (!wf_taken_q && wf_wait_q != '1) wf_wait_q <= wf_wait_q + 1'b1;
         urgent_q <= wf_wait_q >= {pri_cyc_q, 1'b0};
       end
       if (spec_take_o) pri_cyc_q <= spec_desc_i.rs.pri_cycles;
-      if (adv_q && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
+      if (adv_q[ADV_CTRL] && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
     end
   end
 
@@ -266,7 +278,7 @@ module fbk_specmul
   assign wave_window = last_word && !wave_q && last_lip_q;
   assign pick_wave  = wf_done && wf_req_i && (urgent_q || (!ch_pending && wave_window));
   assign pick_ch = ch_done && !pick_wave;
-  assign start_frame = adv_q && boundary && (pick_wave || pick_ch);
+  assign start_frame = adv_q[ADV_CTRL] && boundary && (pick_wave || pick_ch);
   assign wf_start_o = start_frame && pick_wave;
 
   // Frame header and parameters of the next frame
@@ -326,7 +338,7 @@ module fbk_specmul
 
   // Streamer
   assign last_word = active_q && (w_q == last_w_q);
-  assign issue     = adv_q && active_q;
+  assign issue     = adv_q[ADV_CTRL] && active_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,7 +352,7 @@ module fbk_specmul
       j_q         <= '0;
       spec_mask_q <= '0;
       lu_q        <= '0;
-    end else if (adv_q) begin
+    end else if (adv_q[ADV_CTRL]) begin
       if (start_frame) begin
         active_q <= 1'b1;
         id_q     <= !id_q;
@@ -386,7 +398,7 @@ module fbk_specmul
         tag_q[s] <= 1'b0;
       end
       for (int s = 1; s <= ST_RAM; s++) zero_q[s] <= 1'b0;
-    end else if (adv_q) begin
+    end else if (adv_q[ADV_CTRL]) begin
       vld_q[1] <= active_q;
       sof_q[1] <= active_q && (w_q == '0);
       tag_q[1] <= id_q;
@@ -432,7 +444,7 @@ module fbk_specmul
   endfunction
 
   assign catch_push = rd_wait_q[ST_RAM-1];
-  assign catch_pop  = adv_q && vld_q[ST_RAM];
+  assign catch_pop  = adv_q[ADV_READ] && vld_q[ST_RAM];
   assign catch_in   = '{rep: rep_rd_data_i, spec: spec_late_q};
   // The read pointer never reaches 3, so the head mux decodes it to the
   // three entries rather than index past the array
@@ -489,7 +501,7 @@ module fbk_specmul
   assign rep_im  = catch_head.rep.im;
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_READ]) begin
       a1_re_q <= a1_left ? V_W'(rep_re <<< a1_amt) : V_W'(rep_re >>> a1_amt);
       a1_im_q <= a1_left ? V_W'(rep_im <<< a1_amt) : V_W'(rep_im >>> a1_amt);
       if (a1_wave) begin
@@ -518,7 +530,7 @@ module fbk_specmul
                              : (V_W + 1)'(a1_im_q) + (V_W + 1)'(1);
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_READ]) begin
       a2_re_q <= AST_W'(a2_re_sum >>> 1);
       a2_im_q <= AST_W'(a2_im_sum >>> 1);
       y2_re_q <= y1_re_q;
@@ -536,7 +548,7 @@ module fbk_specmul
       .MUL_STAGES(MUL_STAGES)
   ) u_cmul (
       .clk_i (clk_i),
-      .en_i  (adv_q),
+      .en_i  (adv_q[ADV_CMUL]),
       .x_re_i(y2_re_q),
       .x_im_i(y2_im_q),
       .y_re_i(a2_re_q),
@@ -558,7 +570,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_re (
       .clk_i(clk_i),
-      .en_i (adv_q),
+      .en_i (adv_q[ADV_GAIN_RE]),
       .a_i  (cp_re),
       .b_i  (gm_op),
       .p_o  (prod_re)
@@ -570,7 +582,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_im (
       .clk_i(clk_i),
-      .en_i (adv_q),
+      .en_i (adv_q[ADV_GAIN_IM]),
       .a_i  (cp_im),
       .b_i  (gm_op),
       .p_o  (prod_im)
@@ -587,7 +599,7 @@ module fbk_specmul
   assign p1_amt  = prm_sh_amt_q[tag_q[ST_GM]];
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_OUT]) begin
       p1_re_q <= p1_left ? V_W'(prod_re <<< 1) : V_W'(prod_re >>> p1_amt);
       p1_im_q <= p1_left ? V_W'(prod_im <<< 1) : V_W'(prod_im >>> p1_amt);
     end
@@ -605,7 +617,7 @@ module fbk_specmul
   assign pm_im     = pm_im_sum >>> 1;
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_OUT]) begin
       inv_data_o.re <= INV_W'(pm_re);
       inv_data_o.im <= INV_W'(pm_im);
     end
@@ -618,7 +630,7 @@ module fbk_specmul
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) out_hdr_q <= '0;
-    else if (adv_q) out_hdr_q <= hdr_q[tag_q[LAT-1]];
+    else if (adv_q[ADV_OUT]) out_hdr_q <= hdr_q[tag_q[LAT-1]];
   end
 
   assign inv_valid_o = vld_q[LAT];
@@ -637,24 +649,26 @@ module fbk_specmul
       left_q  <= '0;
     end else begin
       taken_q <= taken_q + PEND_W'(spec_take_o) - PEND_W'(spec_done_o);
-      if (adv_q && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
-      else if (adv_q && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
+      if (adv_q[ADV_CTRL] && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
+      else if (adv_q[ADV_CTRL] && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
     end
   end
 
   `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o, clk_i, rst_n)
   `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_contiguous, adv_q && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_starts, adv_q && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_contiguous, adv_q[ADV_CTRL] && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_starts, adv_q[ADV_CTRL] && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
   `FBK_ASSERT(
       a_mant_range,
-      adv_q && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
+      adv_q[ADV_OUT] && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
 `endif
+  `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
+  `FBK_ASSERT(a_adv_leaf_lag, adv_q[0] == $past(adv_i), clk_i, rst_n)
   `FBK_ASSERT(a_sof_valid, sof_q[LAT] |-> vld_q[LAT], clk_i, rst_n)
   `FBK_ASSERT(a_out_hdr, inv_frame_o == hdr_q[tag_q[LAT]], clk_i, rst_n)
   `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i, clk_i, rst_n)
-  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q, clk_i, rst_n)
-  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q, clk_i, rst_n)
+  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q[ADV_CTRL], clk_i, rst_n)
+  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q[ADV_CTRL], clk_i, rst_n)
   `FBK_ASSERT(a_wf_start_req, wf_start_o |-> wf_req_i && wf_done, clk_i, rst_n)
   `FBK_ASSERT(a_one_pick, !(pick_wave && pick_ch), clk_i, rst_n)
   `FBK_ASSERT(a_wf_plan_sh, wf_done |-> wf_sh == '0, clk_i, rst_n)
