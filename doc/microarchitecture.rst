@@ -20,20 +20,59 @@ Stall domain
 ------------
 
 The spectral multiplier, the inverse transform, the front of egress and the
-waveform unit's write-back form one stall domain. Egress drives ``adv`` from a
-register. In a cycle with ``adv`` low nothing in the domain changes: no
-register loads, no RAM read or write is issued, and RAM outputs hold their last
-read data. A word at the inverse output is transferred in a cycle where both
-its valid and ``adv`` are high. The egress FIFO keeps enough headroom for
-``adv``'s own latency and the egress pipeline.
+waveform unit's write-back form one stall domain. In a cycle with ``adv`` low
+nothing in the domain changes: no register loads, no RAM read or write is
+issued, and RAM outputs hold their last read data. A word at the inverse
+output is transferred in a cycle where both its valid and ``adv`` are high.
 
-The multiplier's replica buffer is the one part of the domain that does not
-follow ``adv``. The replica read returns two cycles after its enable, whatever
-``adv`` does in between, so the multiplier catches the word in a two-word
-buffer and takes it out at the second ``adv`` cycle after the read.
+``adv`` is distributed as a tree with a root and one level of leaves
+(``ADV_TREE_DEPTH`` = 1 in ``fbk_pkg``). Egress computes it from its FIFO
+level into the root register ``adv_root_q`` and drives ``adv_o`` from it.
+Every unit of the domain registers ``adv_i`` once into a leaf and uses only
+the leaf inside, so every enable in the domain sees the root's value exactly
+one cycle later. Where a leaf would drive several hundred enables it is a set
+of equal flops, one per group of loads. Synthesis would merge them into one
+flop again, so they carry the ``keep`` attribute, and an assertion
+(``a_adv_leaves_agree``) checks that the copies agree.
 
-``adv`` is a single register in egress, and synthesis builds its buffer tree.
-Its timing before buffering is listed in *Flameback-DPC known issues*.
+===============  ======  ==========================================================
+Unit             Leaves  Loads of each leaf
+===============  ======  ==========================================================
+``fbk_specmul``  7       streamer, arbiter and tags; the two planners; read catch
+                         and stages A1, A2; complex product; gain product, real
+                         part; gain product, imaginary part; stages P1, P2 and the
+                         output
+``fbk_inv``      1       the whole transform
+``fbk_wave``     1       write-back of the waveform frame (a few dozen flops and
+                         the slot RAM requests)
+``fbk_egress``   2       input data register; the rest of the front and the gain
+                         read
+===============  ======  ==========================================================
+
+The egress FIFO (128 words) must take every word that is still on its way
+when ``adv`` drops. The root for cycle c + 1 is set from the FIFO level of
+cycle c, and the leaves pass it on in cycle c + 2. The level grows by at most
+one word a cycle, so a word taken in cycle c + 2 finds at most level(c) + 2
+words in the FIFO, and it and the ``PIPE_STAGES`` words ahead of it in the
+egress pipeline must still fit. The root is therefore high only while
+
+    level + IN_FLIGHT <= 128, with IN_FLIGHT = PIPE_STAGES + 2 + ADV_TREE_DEPTH,
+
+where the 2 stands for the word taken in the cycle itself and the root
+register. With the ten-stage egress pipeline IN_FLIGHT is 13, and ``adv``
+stays high up to a level of 115. A deeper tree only raises
+``ADV_TREE_DEPTH``. The assertion ``a_headroom`` checks in every cycle with
+the egress leaf high that level + ``PIPE_STAGES`` + 1 <= 128, and
+``a_fifo_no_overflow`` checks every push.
+
+The multiplier's read catch is the one part of the domain that does not
+follow ``adv``. The replica read returns three cycles after its enable and the
+spectrum read two, whatever ``adv`` does in between. The multiplier delays the
+spectrum word by one cycle, catches both in a three-entry buffer and takes
+them out at the third ``adv`` cycle after the read (stage ``ST_RAM``). A word
+leaves at its third ``adv`` cycle, so at most the words of the last three
+reads can have returned and not yet left, and three entries are enough. While
+``adv`` stays high the buffer is empty and the returning word bypasses it.
 
 The ingress framer, the record reader and the forward transform never stall.
 
@@ -44,19 +83,33 @@ The spectrum buffer (forward transform), the replica RAM, the folded tables
 and the gain tables (waveform unit) are read by other units through ports
 with an enable, an address and, where needed, a slot or buffer select. Egress
 issues its gain read together with taking a word from the inverse, so only on
-``adv`` cycles. Read data of the spectrum buffer and the folded tables appears
-exactly one cycle after the enable, and that of the replica RAM and the gain
-tables exactly two cycles after it. Either holds until the next read has
-returned. The replica and gain RAMs register every request, reads and writes
-alike, next to each group of eight macros (``GROUP_ROWS`` of the RAM wrapper),
-which keeps the wide address and data nets off the macro pins. The provider
-registers its select with the enable, a cycle later for the two-cycle RAMs,
-so the path from RAM output to the reader's register is one mux level.
+``adv`` cycles.
 
-Egress takes the gain two cycles after its read, when the word has moved from
-the input register to a gain wait register, so the pipeline from the input
-register to the FIFO is nine stages. The waveform unit's pre-pass and
-post-pass hold their pipeline tags one cycle longer for the same reason.
+=================  ==========================  ===================================
+Port               Read data after the enable  Output
+=================  ==========================  ===================================
+Spectrum buffer    2 cycles                    hold register of the buffer
+Folded tables      1 cycle                     slot mux behind the macros
+Replica RAM        3 cycles                    output register of the waveform unit
+Gain tables        3 cycles                    output register of the waveform unit
+=================  ==========================  ===================================
+
+Read data holds until the next read has returned. The replica and gain RAMs
+register every request, reads and writes alike, next to each group of eight
+macros (``GROUP_ROWS`` of the RAM wrapper), which keeps the wide address and
+data nets off the macro pins. The waveform unit registers its slot select
+with the request, a cycle later for these two RAMs, and loads the output
+register when the read returns, one cycle after the macros deliver it. The
+spectrum buffer takes its read word into its hold register the cycle after
+the read and drives the port from there. A port driven from a register
+leaves the consumer the whole cycle for its own logic.
+
+Egress takes the gain three cycles after its read, when the word has passed
+the input register and two gain wait registers, so the pipeline from the
+input register to the FIFO is ten stages (``PIPE_STAGES``). The waveform
+unit's pre-pass and post-pass read the replica RAM inside the unit, without
+the output register, so their reads return after two cycles and they hold
+their pipeline tags one cycle longer than for a plain RAM.
 
 Record stream, ingress to forward
 ---------------------------------
@@ -122,7 +175,7 @@ The waveform unit publishes the slot's sizes in ``slot_info`` the cycle after
 once its pre-pass is done (it also clears the replica words from L_u up to
 U·N_fft, so the frame reads zeros there). The multiplier starts the frame
 under the rule of the specification, reads the time samples through the
-replica port and pulses ``wf_start`` when it commits to the frame, about 15
+replica port and pulses ``wf_start`` when it commits to the frame, about 16
 ``adv`` cycles before the first word enters the inverse. The waveform unit
 drops ``wf_req`` on ``wf_start``. ABORT before ``wf_start`` drops ``wf_req``
 at once, and after it the frame runs with its write-back suppressed. The
