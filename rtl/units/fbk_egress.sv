@@ -332,7 +332,8 @@ module fbk_egress
   `FBK_ASSERT(a_fifo_no_overflow, push |-> !fifo_full, clk_i, rst_n)
   `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
   `FBK_ASSERT(a_take_data, take_data == take, clk_i, rst_n)
-  `FBK_ASSERT(a_headroom, adv_q[ADV_FRONT] |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_headroom, adv_q[ADV_FRONT] |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH,
+              clk_i, rst_n)
   `FBK_ASSERT(a_frame_start, take && !in_sof_i |-> bin_count_q != '0, clk_i, rst_n)
   `FBK_ASSERT(a_frame_length, take && in_eof_i |-> 32'(bin) == (1 << in_frame_i.n_log2) - 1, clk_i, rst_n)
   `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2), clk_i, rst_n)

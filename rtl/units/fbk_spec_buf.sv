@@ -207,7 +207,7 @@ module fbk_spec_buf
     if (rd_fresh) rd_hold_q <= rd_word;
   end
 
-  assign spec_rd_data_o = rd_hold_q;
+  assign spec_rd_data_o  = rd_hold_q;
 
   assign pass_rdata_lo_o = rdata[pass_sel_q][0];
   assign pass_rdata_hi_o = rdata[pass_sel_q][1];

@@ -176,7 +176,7 @@ module fbk_specmul
   logic                           vld_q         [1:LAT];
   logic                           sof_q         [1:LAT];
   logic                           tag_q         [1:LAT];
-  logic                           zero_q        [1:ST_RAM];
+  logic        [        ST_RAM:1] zero_q;
 
   // Channel planning
   assign ch_idle     = !ch_busy && !ch_done;
@@ -399,9 +399,9 @@ module fbk_specmul
       end
       for (int s = 1; s <= ST_RAM; s++) zero_q[s] <= 1'b0;
     end else if (adv_q[ADV_CTRL]) begin
-      vld_q[1] <= active_q;
-      sof_q[1] <= active_q && (w_q == '0);
-      tag_q[1] <= id_q;
+      vld_q[1]  <= active_q;
+      sof_q[1]  <= active_q && (w_q == '0);
+      tag_q[1]  <= id_q;
       zero_q[1] <= wave_q && (IDX_W'(j_q) >= lu_q);
       for (int s = 2; s <= LAT; s++) begin
         vld_q[s] <= vld_q[s-1];
@@ -430,7 +430,7 @@ module fbk_specmul
 
   logic     [     ST_RAM-1:0] rd_wait_q;
   cpx_fwd_t                   spec_late_q;
-  catch_t                     catch_q          [CATCH_DEPTH];
+  catch_t                     catch_q       [CATCH_DEPTH];
   logic     [CATCH_PTR_W-1:0] catch_wr_q;
   logic     [CATCH_PTR_W-1:0] catch_rd_q;
   logic     [CATCH_CNT_W-1:0] catch_count_q;
@@ -475,12 +475,14 @@ module fbk_specmul
     if (catch_push) catch_q[catch_wr_q] <= catch_in;
   end
 
-  `FBK_ASSERT(a_catch_room,
-              32'(catch_count_q) + 32'(catch_push) <= CATCH_DEPTH + 32'(catch_pop), clk_i, rst_n)
-  `FBK_ASSERT(a_catch_data, catch_pop |-> catch_count_q != '0 || catch_push, clk_i, rst_n)
-  `FBK_ASSERT(a_catch_order, catch_count_q != '0 |-> catch_rd_q != catch_wr_q || 32'(catch_count_q) == CATCH_DEPTH,
+  `FBK_ASSERT(a_catch_room, 32'(catch_count_q) + 32'(catch_push) <= CATCH_DEPTH + 32'(catch_pop),
               clk_i, rst_n)
-  `FBK_ASSERT(a_catch_ptr_range, 32'(catch_rd_q) < CATCH_DEPTH && 32'(catch_wr_q) < CATCH_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_data, catch_pop |-> catch_count_q != '0 || catch_push, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_order,
+              catch_count_q != '0 |-> catch_rd_q != catch_wr_q || 32'(catch_count_q) == CATCH_DEPTH,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_catch_ptr_range, 32'(catch_rd_q) < CATCH_DEPTH && 32'(catch_wr_q) < CATCH_DEPTH,
+              clk_i, rst_n)
   `FBK_ASSERT(a_catch_empty_bypass, catch_count_q == '0 |-> catch_rd_q == catch_wr_q, clk_i, rst_n)
 
   // Stage A1: stored spectrum shift, and the frame input Y
@@ -649,18 +651,22 @@ module fbk_specmul
       left_q  <= '0;
     end else begin
       taken_q <= taken_q + PEND_W'(spec_take_o) - PEND_W'(spec_done_o);
-      if (adv_q[ADV_CTRL] && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
+      if (adv_q[ADV_CTRL] && inv_sof_o)
+        left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
       else if (adv_q[ADV_CTRL] && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
     end
   end
 
   `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o, clk_i, rst_n)
   `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_contiguous, adv_q[ADV_CTRL] && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_starts, adv_q[ADV_CTRL] && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_contiguous, adv_q[ADV_CTRL] && left_q != '0 |-> inv_valid_o && !inv_sof_o,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_frame_starts, adv_q[ADV_CTRL] && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i,
+              rst_n)
   `FBK_ASSERT(
       a_mant_range,
-      adv_q[ADV_OUT] && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
+      adv_q[ADV_OUT] && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX,
+      clk_i, rst_n)
 `endif
   `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
   `FBK_ASSERT(a_adv_leaf_lag, adv_q[0] == $past(adv_i), clk_i, rst_n)
