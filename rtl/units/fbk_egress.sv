@@ -2,10 +2,10 @@
 // frames that fall in the record's range window, applies the blind-range gain
 // and aligns them to 32-bit I and Q with saturation, then queues them for the
 // output stream and the noise estimator. The gain read is issued with the take,
-// and its data arrives two cycles later, when the word has moved from the input
-// register to the gain wait register. The pipeline behind the input register
-// never stalls, so adv drops early enough that the FIFO can absorb every word
-// still in flight.
+// and its data arrives three cycles later, when the word has moved from the
+// input register through two gain wait registers. The pipeline behind the
+// input register never stalls, so adv drops early enough that the FIFO can
+// absorb every word still in flight.
 module fbk_egress
   import fbk_pkg::*;
 (
@@ -54,10 +54,10 @@ module fbk_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BOUND_W = IDX_W + 1;
 
-  // Stages from the input register to the FIFO push: input, gain wait, then
-  // three multiply and four alignment stages in the gain stage
+  // Stages from the input register to the FIFO push: input, two gain waits,
+  // then three multiply and four alignment stages in the gain stage
   localparam int unsigned GAIN_STAGES = 7;
-  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 2;
+  localparam int unsigned PIPE_STAGES = GAIN_STAGES + 3;
   // Words that can still be pushed after a cycle that sees the FIFO level: the
   // pipeline contents, the word taken in that cycle and those taken while the
   // lowered adv is still on its way through the root and the leaves
@@ -82,8 +82,14 @@ module fbk_egress
     logic [OUT_W-1:0] i;
   } beat_t;
 
+  // Stall leaves: the input data register and the rest of the front
+  localparam int unsigned ADV_FRONT = 0;
+  localparam int unsigned ADV_DATA = 1;
+  localparam int unsigned ADV_LEAVES = 2;
+
   logic adv_root_q;
-  logic adv_q;
+  logic [ADV_LEAVES-1:0] adv_q;
+  logic take_data;
   logic take;
   logic [IDX_W-1:0] bin_count_q;
   logic [IDX_W-1:0] bin;
@@ -113,12 +119,17 @@ module fbk_egress
   logic [BOUND_W-1:0] gate_end;
   tag_t win_tag;
 
-  // Gain wait register
+  // Gain wait registers
   logic wait_valid_q;
   tag_t wait_tag_q;
   cpx_inv_t wait_data_q;
   exp_t wait_exp_q;
   logic wait_gain_q;
+  logic late_valid_q;
+  tag_t late_tag_q;
+  cpx_inv_t late_data_q;
+  exp_t late_exp_q;
+  logic late_gain_q;
 
   // Gain and alignment
   logic scaled_valid;
@@ -137,7 +148,8 @@ module fbk_egress
   logic [LEVEL_W-1:0] fifo_level;
 
   // Input and bin count
-  assign take = in_valid_i && adv_q && !in_frame_i.wave;
+  assign take = in_valid_i && adv_q[ADV_FRONT] && !in_frame_i.wave;
+  assign take_data = in_valid_i && adv_q[ADV_DATA] && !in_frame_i.wave;
   assign bin  = in_sof_i ? '0 : bin_count_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -151,8 +163,8 @@ module fbk_egress
   end
 
   always_ff @(posedge clk_i) begin
+    if (take_data) in_data_q <= in_data_i;
     if (take) begin
-      in_data_q <= in_data_i;
       in_bin_q <= bin;
       in_eof_q <= in_eof_i;
       in_exp_q <= in_frame_i.exp;
@@ -169,7 +181,7 @@ module fbk_egress
     end
   end
 
-  // Gain read, one cycle ahead of the word
+  // Gain read, ahead of the word
   assign blind_len = BOUND_W'(in_frame_i.desc.rs.m) << in_frame_i.desc.wc.u_log2;
   assign use_gain = in_frame_i.desc.rs.zmf && (BOUND_W'(bin) < blind_len);
   assign gain_rd_en_o = take && use_gain;
@@ -193,8 +205,13 @@ module fbk_egress
 
   // Gain wait
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) wait_valid_q <= 1'b0;
-    else wait_valid_q <= in_valid_q;
+    if (!rst_n) begin
+      wait_valid_q <= 1'b0;
+      late_valid_q <= 1'b0;
+    end else begin
+      wait_valid_q <= in_valid_q;
+      late_valid_q <= wait_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -202,6 +219,10 @@ module fbk_egress
     wait_data_q <= in_data_q;
     wait_exp_q  <= in_exp_q;
     wait_gain_q <= in_gain_q;
+    late_tag_q  <= wait_tag_q;
+    late_data_q <= wait_data_q;
+    late_exp_q  <= wait_exp_q;
+    late_gain_q <= wait_gain_q;
   end
 
   // Gain and alignment
@@ -211,11 +232,11 @@ module fbk_egress
   ) u_gain (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .valid_i  (wait_valid_q),
-      .tag_i    (wait_tag_q),
-      .data_i   (wait_data_q),
-      .exp_i    (wait_exp_q),
-      .gain_en_i(wait_gain_q),
+      .valid_i  (late_valid_q),
+      .tag_i    (late_tag_q),
+      .data_i   (late_data_q),
+      .exp_i    (late_exp_q),
+      .gain_en_i(late_gain_q),
       .gain_i   (gain_rd_data_i),
       .valid_o  (scaled_valid),
       .tag_o    (scaled_tag),
@@ -287,15 +308,16 @@ module fbk_egress
   // the FIFO's data words are not reset
   assign m_axis_tlast_o  = m_axis_tvalid_o && pop_beat.last;
 
-  // Stall root and this unit's leaf
+  // Stall root and this unit's leaves
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      adv_root_q <= 1'b0;
-      adv_q <= 1'b0;
-    end else begin
-      adv_root_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
-      adv_q <= adv_root_q;
-    end
+    if (!rst_n) adv_root_q <= 1'b0;
+    else adv_root_q <= (32'(fifo_level) + IN_FLIGHT <= FIFO_DEPTH);
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) adv_q <= '0;
+    else adv_q <= {ADV_LEAVES{adv_root_q}};
   end
 
   assign adv_o = adv_root_q;
@@ -308,7 +330,10 @@ module fbk_egress
   `FBK_ASSERT_HOLD(a_axis_hold, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tuser_o,
                                                                    m_axis_tlast_o}, clk_i, rst_n)
   `FBK_ASSERT(a_fifo_no_overflow, push |-> !fifo_full, clk_i, rst_n)
-  `FBK_ASSERT(a_headroom, adv_q |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH, clk_i, rst_n)
+  `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
+  `FBK_ASSERT(a_take_data, take_data == take, clk_i, rst_n)
+  `FBK_ASSERT(a_headroom, adv_q[ADV_FRONT] |-> 32'(fifo_level) + PIPE_STAGES + 1 <= FIFO_DEPTH,
+              clk_i, rst_n)
   `FBK_ASSERT(a_frame_start, take && !in_sof_i |-> bin_count_q != '0, clk_i, rst_n)
   `FBK_ASSERT(a_frame_length, take && in_eof_i |-> 32'(bin) == (1 << in_frame_i.n_log2) - 1, clk_i, rst_n)
   `FBK_ASSERT(a_frame_in_bounds, take |-> 32'(bin) < (1 << in_frame_i.n_log2), clk_i, rst_n)
@@ -318,9 +343,9 @@ module fbk_egress
   `FBK_ASSERT(a_gain_rd_in_table, gain_rd_en_o |-> 32'(bin) < GAIN_MAX_N, clk_i, rst_n)
   `FBK_ASSERT(a_last_emitted, scaled_valid && scaled_tag.last |-> scaled_tag.emit, clk_i, rst_n)
   `FBK_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i, clk_i, rst_n)
-  `FBK_COVER(c_stall, !adv_q && in_valid_i, clk_i, rst_n)
+  `FBK_COVER(c_stall, !adv_q[ADV_FRONT] && in_valid_i, clk_i, rst_n)
   `FBK_COVER(c_saturation, sat_evt_o, clk_i, rst_n)
   `FBK_COVER(c_gain_read, gain_rd_en_o, clk_i, rst_n)
-  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q), clk_i, rst_n)
+  `FBK_COVER(c_gain_read_after_stall, gain_rd_en_o && !$past(adv_q[ADV_FRONT]), clk_i, rst_n)
 
 endmodule

@@ -58,12 +58,24 @@ module fbk_specmul
       .rst_no(rst_n)
   );
 
-  // Stall leaf, one register level behind the root in egress
-  logic adv_q;
+  // Stall leaves, one register level behind the root in egress. Each copy
+  // drives one group of pipeline enables, and keep stops synthesis from
+  // merging the copies back into one flop that drives them all.
+  localparam int unsigned ADV_CTRL = 0;
+  localparam int unsigned ADV_READ = 1;
+  localparam int unsigned ADV_CMUL = 2;
+  localparam int unsigned ADV_GAIN_RE = 3;
+  localparam int unsigned ADV_GAIN_IM = 4;
+  localparam int unsigned ADV_OUT = 5;
+  localparam int unsigned ADV_PLAN = 6;
+  localparam int unsigned ADV_LEAVES = 7;
 
+  logic [ADV_LEAVES-1:0] adv_q;
+
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) adv_q <= 1'b0;
-    else adv_q <= adv_i;
+    if (!rst_n) adv_q <= '0;
+    else adv_q <= {ADV_LEAVES{adv_i}};
   end
   /* verilator lint_on SYNCASYNCNET */
 
@@ -83,7 +95,7 @@ module fbk_specmul
   localparam int unsigned PROD_W = CP_W + GMOP_W;
 
   // Pipeline stages, counted in adv cycles after the read
-  localparam int unsigned ST_RAM = 2;
+  localparam int unsigned ST_RAM = 3;
   localparam int unsigned ST_A1 = ST_RAM + 1;
   localparam int unsigned ST_A2 = ST_A1 + 1;
   localparam int unsigned ST_CP = ST_A2 + CMUL_LAT;
@@ -164,11 +176,11 @@ module fbk_specmul
   logic                           vld_q         [1:LAT];
   logic                           sof_q         [1:LAT];
   logic                           tag_q         [1:LAT];
-  logic                           zero_q;
+  logic        [        ST_RAM:1] zero_q;
 
   // Channel planning
   assign ch_idle     = !ch_busy && !ch_done;
-  assign spec_take_o = adv_q && spec_valid_i && ch_idle;
+  assign spec_take_o = adv_q[ADV_CTRL] && spec_valid_i && ch_idle;
   assign take_info   = slot_info_i[spec_desc_i.slot];
 
   fbk_scale_plan #(
@@ -176,7 +188,7 @@ module fbk_specmul
   ) u_plan_ch (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_q),
+      .en_i     (adv_q[ADV_PLAN]),
       .start_i  (spec_take_o),
       .clear_i  (start_frame && pick_ch),
       .peak_i   (spec_stats_i.peak),
@@ -204,7 +216,7 @@ module fbk_specmul
   // Waveform planning. A dropped request clears the plan in any cycle, so a
   // later request never finds a stale one.
   assign wf_req_cfg    = slot_info_i[wf_slot_i].cfg;
-  assign wf_plan_start = adv_q && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
+  assign wf_plan_start = adv_q[ADV_CTRL] && wf_req_i && !wf_taken_q && !wf_busy && !wf_done;
   assign wf_plan_clear = !wf_req_i || (start_frame && pick_wave);
 
   fbk_scale_plan #(
@@ -212,7 +224,7 @@ module fbk_specmul
   ) u_plan_wf (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .en_i     (adv_q),
+      .en_i     (adv_q[ADV_PLAN]),
       .start_i  (wf_plan_start),
       .clear_i  (wf_plan_clear),
       .peak_i   (wf_pb_i),
@@ -247,13 +259,13 @@ module fbk_specmul
         wf_taken_q <= 1'b0;
         wf_wait_q  <= '0;
         urgent_q   <= 1'b0;
-      end else if (adv_q) begin
+      end else if (adv_q[ADV_CTRL]) begin
         if (start_frame && pick_wave) wf_taken_q <= 1'b1;
         if (!wf_taken_q && wf_wait_q != '1) wf_wait_q <= wf_wait_q + 1'b1;
         urgent_q <= wf_wait_q >= {pri_cyc_q, 1'b0};
       end
       if (spec_take_o) pri_cyc_q <= spec_desc_i.rs.pri_cycles;
-      if (adv_q && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
+      if (adv_q[ADV_CTRL] && start_frame && pick_ch) last_lip_q <= ch_desc_q.last_in_pri;
     end
   end
 
@@ -266,7 +278,7 @@ module fbk_specmul
   assign wave_window = last_word && !wave_q && last_lip_q;
   assign pick_wave  = wf_done && wf_req_i && (urgent_q || (!ch_pending && wave_window));
   assign pick_ch = ch_done && !pick_wave;
-  assign start_frame = adv_q && boundary && (pick_wave || pick_ch);
+  assign start_frame = adv_q[ADV_CTRL] && boundary && (pick_wave || pick_ch);
   assign wf_start_o = start_frame && pick_wave;
 
   // Frame header and parameters of the next frame
@@ -326,7 +338,7 @@ module fbk_specmul
 
   // Streamer
   assign last_word = active_q && (w_q == last_w_q);
-  assign issue     = adv_q && active_q;
+  assign issue     = adv_q[ADV_CTRL] && active_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,7 +352,7 @@ module fbk_specmul
       j_q         <= '0;
       spec_mask_q <= '0;
       lu_q        <= '0;
-    end else if (adv_q) begin
+    end else if (adv_q[ADV_CTRL]) begin
       if (start_frame) begin
         active_q <= 1'b1;
         id_q     <= !id_q;
@@ -385,61 +397,93 @@ module fbk_specmul
         sof_q[s] <= 1'b0;
         tag_q[s] <= 1'b0;
       end
-      zero_q <= 1'b0;
-    end else if (adv_q) begin
-      vld_q[1] <= active_q;
-      sof_q[1] <= active_q && (w_q == '0);
-      tag_q[1] <= id_q;
-      zero_q   <= wave_q && (IDX_W'(j_q) >= lu_q);
+      for (int s = 1; s <= ST_RAM; s++) zero_q[s] <= 1'b0;
+    end else if (adv_q[ADV_CTRL]) begin
+      vld_q[1]  <= active_q;
+      sof_q[1]  <= active_q && (w_q == '0);
+      tag_q[1]  <= id_q;
+      zero_q[1] <= wave_q && (IDX_W'(j_q) >= lu_q);
       for (int s = 2; s <= LAT; s++) begin
         vld_q[s] <= vld_q[s-1];
         sof_q[s] <= sof_q[s-1];
         tag_q[s] <= tag_q[s-1];
       end
+      for (int s = 2; s <= ST_RAM; s++) zero_q[s] <= zero_q[s-1];
     end
   end
 
-  // Read wait. The replica read takes two cycles and adv may drop in
-  // between, so its data is caught in a two-word buffer and meets its word at
-  // ST_RAM. The spectrum word and the zero flag wait one stage beside it.
-  logic     [1:0] rep_wait_q;
-  cpx_inv_t       rep_buf_q   [2];
-  logic           rep_wr_q;
-  logic           rep_rd_q;
-  logic     [1:0] rep_count_q;
-  logic           rep_push;
-  logic           rep_pop;
-  cpx_inv_t       rep_head;
-  cpx_fwd_t       spec_wait_q;
-  logic           zero_wait_q;
+  // Read catch. The replica returns three cycles after the issue and the
+  // spectrum two, whatever adv does in between, so both are caught in a
+  // buffer and taken out at ST_RAM, the third adv cycle after the issue. At
+  // most ST_RAM words can have returned and not yet been taken. The spectrum
+  // word waits one cycle first, so that both halves of an entry arrive
+  // together. The buffer is bypassed when it is empty, which is the case
+  // while adv stays high.
+  localparam int unsigned CATCH_DEPTH = ST_RAM;
+  localparam int unsigned CATCH_PTR_W = $clog2(CATCH_DEPTH);
+  localparam int unsigned CATCH_CNT_W = $clog2(CATCH_DEPTH + 1);
 
-  assign rep_push = rep_wait_q[1];
-  assign rep_pop  = adv_q && vld_q[ST_RAM];
-  assign rep_head = (rep_count_q == '0) ? rep_rd_data_i : rep_buf_q[rep_rd_q];
+  typedef struct packed {
+    cpx_inv_t rep;
+    cpx_fwd_t spec;
+  } catch_t;
+
+  logic     [     ST_RAM-1:0] rd_wait_q;
+  cpx_fwd_t                   spec_late_q;
+  catch_t                     catch_q       [CATCH_DEPTH];
+  logic     [CATCH_PTR_W-1:0] catch_wr_q;
+  logic     [CATCH_PTR_W-1:0] catch_rd_q;
+  logic     [CATCH_CNT_W-1:0] catch_count_q;
+  logic                       catch_push;
+  logic                       catch_pop;
+  catch_t                     catch_in;
+  catch_t                     catch_head;
+
+  function automatic logic [CATCH_PTR_W-1:0] catch_next(input logic [CATCH_PTR_W-1:0] ptr);
+    return (32'(ptr) == CATCH_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign catch_push = rd_wait_q[ST_RAM-1];
+  assign catch_pop  = adv_q[ADV_READ] && vld_q[ST_RAM];
+  assign catch_in   = '{rep: rep_rd_data_i, spec: spec_late_q};
+  // The read pointer never reaches 3, so the head mux decodes it to the
+  // three entries rather than index past the array
+  always_comb begin
+    catch_head = catch_q[0];
+    for (int unsigned e = 1; e < CATCH_DEPTH; e++) begin
+      if (32'(catch_rd_q) == e) catch_head = catch_q[e];
+    end
+    if (catch_count_q == '0) catch_head = catch_in;
+  end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      rep_wait_q  <= '0;
-      rep_wr_q    <= 1'b0;
-      rep_rd_q    <= 1'b0;
-      rep_count_q <= '0;
-      zero_wait_q <= 1'b0;
+      rd_wait_q     <= '0;
+      catch_wr_q    <= '0;
+      catch_rd_q    <= '0;
+      catch_count_q <= '0;
     end else begin
-      rep_wait_q  <= {rep_wait_q[0], issue};
-      rep_count_q <= rep_count_q + 2'(rep_push) - 2'(rep_pop);
-      if (rep_push) rep_wr_q <= !rep_wr_q;
-      if (rep_pop) rep_rd_q <= !rep_rd_q;
-      if (adv_q) zero_wait_q <= zero_q;
+      rd_wait_q     <= {rd_wait_q[ST_RAM-2:0], issue};
+      catch_count_q <= catch_count_q + CATCH_CNT_W'(catch_push) - CATCH_CNT_W'(catch_pop);
+      if (catch_push) catch_wr_q <= catch_next(catch_wr_q);
+      if (catch_pop) catch_rd_q <= catch_next(catch_rd_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rep_push) rep_buf_q[rep_wr_q] <= rep_rd_data_i;
-    if (adv_q) spec_wait_q <= spec_rd_data_i;
+    if (rd_wait_q[ST_RAM-2]) spec_late_q <= spec_rd_data_i;
+    if (catch_push) catch_q[catch_wr_q] <= catch_in;
   end
 
-  `FBK_ASSERT(a_rep_buf_room, rep_count_q + 2'(rep_push) <= 2'd2 + 2'(rep_pop), clk_i, rst_n)
-  `FBK_ASSERT(a_rep_buf_data, rep_pop |-> rep_count_q != '0 || rep_push, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_room, 32'(catch_count_q) + 32'(catch_push) <= CATCH_DEPTH + 32'(catch_pop),
+              clk_i, rst_n)
+  `FBK_ASSERT(a_catch_data, catch_pop |-> catch_count_q != '0 || catch_push, clk_i, rst_n)
+  `FBK_ASSERT(a_catch_order,
+              catch_count_q != '0 |-> catch_rd_q != catch_wr_q || 32'(catch_count_q) == CATCH_DEPTH,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_catch_ptr_range, 32'(catch_rd_q) < CATCH_DEPTH && 32'(catch_wr_q) < CATCH_DEPTH,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_catch_empty_bypass, catch_count_q == '0 |-> catch_rd_q == catch_wr_q, clk_i, rst_n)
 
   // Stage A1: stored spectrum shift, and the frame input Y
   logic                    a1_wave;
@@ -455,19 +499,19 @@ module fbk_specmul
   assign a1_wave = prm_wave_q[tag_q[ST_RAM]];
   assign a1_left = prm_sa_left_q[tag_q[ST_RAM]];
   assign a1_amt  = prm_sa_amt_q[tag_q[ST_RAM]];
-  assign rep_re  = rep_head.re;
-  assign rep_im  = rep_head.im;
+  assign rep_re  = catch_head.rep.re;
+  assign rep_im  = catch_head.rep.im;
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_READ]) begin
       a1_re_q <= a1_left ? V_W'(rep_re <<< a1_amt) : V_W'(rep_re >>> a1_amt);
       a1_im_q <= a1_left ? V_W'(rep_im <<< a1_amt) : V_W'(rep_im >>> a1_amt);
       if (a1_wave) begin
-        y1_re_q <= zero_wait_q ? '0 : WF_SCALE;
+        y1_re_q <= zero_q[ST_RAM] ? '0 : WF_SCALE;
         y1_im_q <= '0;
       end else begin
-        y1_re_q <= spec_wait_q.re;
-        y1_im_q <= spec_wait_q.im;
+        y1_re_q <= catch_head.spec.re;
+        y1_im_q <= catch_head.spec.im;
       end
     end
   end
@@ -488,7 +532,7 @@ module fbk_specmul
                              : (V_W + 1)'(a1_im_q) + (V_W + 1)'(1);
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_READ]) begin
       a2_re_q <= AST_W'(a2_re_sum >>> 1);
       a2_im_q <= AST_W'(a2_im_sum >>> 1);
       y2_re_q <= y1_re_q;
@@ -506,7 +550,7 @@ module fbk_specmul
       .MUL_STAGES(MUL_STAGES)
   ) u_cmul (
       .clk_i (clk_i),
-      .en_i  (adv_q),
+      .en_i  (adv_q[ADV_CMUL]),
       .x_re_i(y2_re_q),
       .x_im_i(y2_im_q),
       .y_re_i(a2_re_q),
@@ -528,7 +572,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_re (
       .clk_i(clk_i),
-      .en_i (adv_q),
+      .en_i (adv_q[ADV_GAIN_RE]),
       .a_i  (cp_re),
       .b_i  (gm_op),
       .p_o  (prod_re)
@@ -540,7 +584,7 @@ module fbk_specmul
       .STAGES(GM_STAGES)
   ) u_mul_gm_im (
       .clk_i(clk_i),
-      .en_i (adv_q),
+      .en_i (adv_q[ADV_GAIN_IM]),
       .a_i  (cp_im),
       .b_i  (gm_op),
       .p_o  (prod_im)
@@ -557,7 +601,7 @@ module fbk_specmul
   assign p1_amt  = prm_sh_amt_q[tag_q[ST_GM]];
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_OUT]) begin
       p1_re_q <= p1_left ? V_W'(prod_re <<< 1) : V_W'(prod_re >>> p1_amt);
       p1_im_q <= p1_left ? V_W'(prod_im <<< 1) : V_W'(prod_im >>> p1_amt);
     end
@@ -575,15 +619,25 @@ module fbk_specmul
   assign pm_im     = pm_im_sum >>> 1;
 
   always_ff @(posedge clk_i) begin
-    if (adv_q) begin
+    if (adv_q[ADV_OUT]) begin
       inv_data_o.re <= INV_W'(pm_re);
       inv_data_o.im <= INV_W'(pm_im);
     end
   end
 
+  // Output header. The bank that a frame start writes is never the one of a
+  // word in the pipeline, because every frame is longer than the pipeline, so
+  // the header can be taken a stage early.
+  inv_frame_t out_hdr_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) out_hdr_q <= '0;
+    else if (adv_q[ADV_OUT]) out_hdr_q <= hdr_q[tag_q[LAT-1]];
+  end
+
   assign inv_valid_o = vld_q[LAT];
-  assign inv_sof_o   = vld_q[LAT] && sof_q[LAT];
-  assign inv_frame_o = hdr_q[tag_q[LAT]];
+  assign inv_sof_o   = sof_q[LAT];
+  assign inv_frame_o = out_hdr_q;
 
   // Assertions
 `ifdef FBK_ASSERTIONS_ON
@@ -597,22 +651,30 @@ module fbk_specmul
       left_q  <= '0;
     end else begin
       taken_q <= taken_q + PEND_W'(spec_take_o) - PEND_W'(spec_done_o);
-      if (adv_q && inv_sof_o) left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
-      else if (adv_q && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
+      if (adv_q[ADV_CTRL] && inv_sof_o)
+        left_q <= (INV_MAX_LOG2 + 1)'((1 << inv_frame_o.n_log2) - 1);
+      else if (adv_q[ADV_CTRL] && inv_valid_o && left_q != '0) left_q <= left_q - 1'b1;
     end
   end
 
   `FBK_ASSERT(a_done_after_take, spec_done_o |-> taken_q != '0 || spec_take_o, clk_i, rst_n)
   `FBK_ASSERT(a_two_taken_at_most, taken_q <= 2, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_contiguous, adv_q && left_q != '0 |-> inv_valid_o && !inv_sof_o, clk_i, rst_n)
-  `FBK_ASSERT(a_frame_starts, adv_q && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i, rst_n)
+  `FBK_ASSERT(a_frame_contiguous, adv_q[ADV_CTRL] && left_q != '0 |-> inv_valid_o && !inv_sof_o,
+              clk_i, rst_n)
+  `FBK_ASSERT(a_frame_starts, adv_q[ADV_CTRL] && inv_valid_o && left_q == '0 |-> inv_sof_o, clk_i,
+              rst_n)
   `FBK_ASSERT(
       a_mant_range,
-      adv_q && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX, clk_i, rst_n)
+      adv_q[ADV_OUT] && vld_q[ST_P1] |-> pm_re <= PM_MAX && pm_re >= -PM_MAX && pm_im <= PM_MAX && pm_im >= -PM_MAX,
+      clk_i, rst_n)
 `endif
+  `FBK_ASSERT(a_adv_leaves_agree, adv_q == {ADV_LEAVES{adv_q[0]}}, clk_i, rst_n)
+  `FBK_ASSERT(a_adv_leaf_lag, adv_q[0] == $past(adv_i), clk_i, rst_n)
+  `FBK_ASSERT(a_sof_valid, sof_q[LAT] |-> vld_q[LAT], clk_i, rst_n)
+  `FBK_ASSERT(a_out_hdr, inv_frame_o == hdr_q[tag_q[LAT]], clk_i, rst_n)
   `FBK_ASSERT(a_take_when_valid, spec_take_o |-> spec_valid_i, clk_i, rst_n)
-  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q, clk_i, rst_n)
-  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q, clk_i, rst_n)
+  `FBK_ASSERT(a_take_on_adv, spec_take_o |-> adv_q[ADV_CTRL], clk_i, rst_n)
+  `FBK_ASSERT(a_reads_on_adv, spec_rd_en_o || rep_rd_en_o |-> adv_q[ADV_CTRL], clk_i, rst_n)
   `FBK_ASSERT(a_wf_start_req, wf_start_o |-> wf_req_i && wf_done, clk_i, rst_n)
   `FBK_ASSERT(a_one_pick, !(pick_wave && pick_ch), clk_i, rst_n)
   `FBK_ASSERT(a_wf_plan_sh, wf_done |-> wf_sh == '0, clk_i, rst_n)
