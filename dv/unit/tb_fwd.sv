@@ -369,8 +369,12 @@ module tb;
   task automatic consume(fwd_item item);
     int len, order, un, errors, epoch;
     int addr_q[$];
+    // Reads of the last two cycles; read data returns two cycles after the enable
     bit prev_en;
     int prev_addr;
+    bit prev2_en;
+    int prev2_addr;
+    bit done_sent;
     cpx_fwd_t held;
 
     len = 1 << item.n;
@@ -412,8 +416,10 @@ module tb;
 
     prev_en = 1'b0;
     prev_addr = 0;
+    prev2_en = 1'b0;
+    prev2_addr = 0;
     held = spec_rd_data;
-    while (addr_q.size() != 0 || prev_en) begin
+    while (addr_q.size() != 0 || prev_en || prev2_en) begin
       bit en;
       int addr;
       en = 1'b0;
@@ -432,14 +438,14 @@ module tb;
         if (errors != 0) failed++;
         return;
       end
-      if (prev_en) begin
-        if (spec_rd_data.re !== item.spec[prev_addr].re[FWD_W-1:0] ||
-            spec_rd_data.im !== item.spec[prev_addr].im[FWD_W-1:0]) begin
+      if (prev2_en) begin
+        if (spec_rd_data.re !== item.spec[prev2_addr].re[FWD_W-1:0] ||
+            spec_rd_data.im !== item.spec[prev2_addr].im[FWD_W-1:0]) begin
           errors++;
           if (errors < 6)
             $error("record %0d (n=%0d %s) bin %0d: seen (%0d, %0d), expected (%0d, %0d)", records_checked, item.n,
-                   item.name(), prev_addr, spec_rd_data.re, spec_rd_data.im,
-                   item.spec[prev_addr].re, item.spec[prev_addr].im);
+                   item.name(), prev2_addr, spec_rd_data.re, spec_rd_data.im,
+                   item.spec[prev2_addr].re, item.spec[prev2_addr].im);
         end
         held = spec_rd_data;
       end else if (spec_rd_data !== held) begin
@@ -448,6 +454,8 @@ module tb;
           $error("record %0d (n=%0d %s): read data went from (%0d, %0d) to (%0d, %0d) without a read, cycle %0d",
                  records_checked, item.n, item.name(), held.re, held.im, spec_rd_data.re, spec_rd_data.im, cycle);
       end
+      prev2_en = prev_en;
+      prev2_addr = prev_addr;
       prev_en = en;
       prev_addr = addr;
       @(posedge clk);
@@ -460,7 +468,25 @@ module tb;
       end
     end
     spec_rd_en <= 1'b0;
-    if (!spec_done) begin
+    done_sent = spec_done;
+    spec_done <= 1'b0;
+
+    // The last two reads return after the loop
+    while (prev_en || prev2_en) begin
+      @(negedge clk);
+      if (aborted() || epoch != reset_epoch) return;
+      if (prev2_en && (spec_rd_data.re !== item.spec[prev2_addr].re[FWD_W-1:0] ||
+                       spec_rd_data.im !== item.spec[prev2_addr].im[FWD_W-1:0])) begin
+        errors++;
+        $error("record %0d (n=%0d) last bins: bin %0d differs", records_checked, item.n, prev2_addr);
+      end
+      prev2_en = prev_en;
+      prev2_addr = prev_addr;
+      prev_en = 1'b0;
+      @(posedge clk);
+    end
+
+    if (!done_sent) begin
       // Now and then the release waits for the next record's first word and goes out with it, so
       // that the claim and the release fall in one cycle. The wait is on the word itself, which
       // the producer drives after the negedge, to avoid a race between the two processes.
@@ -479,16 +505,6 @@ module tb;
       @(posedge clk);
     end
     spec_done <= 1'b0;
-    if (prev_en) begin
-      @(negedge clk);
-      if (aborted() || epoch != reset_epoch) return;
-      if (spec_rd_data.re !== item.spec[prev_addr].re[FWD_W-1:0] ||
-          spec_rd_data.im !== item.spec[prev_addr].im[FWD_W-1:0]) begin
-        errors++;
-        $error("record %0d (n=%0d) last bin %0d differs", records_checked, item.n, prev_addr);
-      end
-      @(posedge clk);
-    end
 
     if (errors == 0) passed++;
     else failed++;
