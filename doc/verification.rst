@@ -273,9 +273,14 @@ column names: ``equiv_induct`` for a change of logic, an induction miter from
 reset for a change of reset value, and identical elaboration in the synthesis
 front end for row 23. The configurations lie in ``dv/mutants/eq``. A proof
 that cannot run or does not pass fails the target. When RTL edits move a
-line, the script uses the nearest line of the same file that holds the old
-text and reports the new number, and ``scripts/mutants.py --renumber
---table dv/mutants/mutants.tsv`` writes the found numbers into the table.
+line, the script looks for the old text elsewhere in the same file. If it
+stands on exactly one line, that line is used and its number reported, and
+``scripts/mutants.py --renumber --table dv/mutants/mutants.tsv`` writes such
+numbers into the table. If it stands on several lines, the row is refused,
+because the script cannot tell which copy the bug was drawn on. A refused row
+names the lines that hold the text and fails ``make mutants`` before any
+mutant runs, and ``--renumber`` leaves its line as it is and fails too, so
+the line must be stated by hand.
 
 Gate-level simulation
 ---------------------

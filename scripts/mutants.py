@@ -89,16 +89,26 @@ def read_table(path):
     return list(csv.DictReader(rows, delimiter="\t"))
 
 
+class Ambiguous(Exception):
+    """The stated line has lost the row's old text, and the text stands on more
+    than one other line, so no line can be chosen for the row."""
+
+
 def locate(lines, row):
     """Index of the line holding the row's old text: the stated line, or else the
-    nearest line of the file whose stripped text equals it."""
+    one line of the file whose stripped text equals it. None when no line holds it.
+    Raises Ambiguous when several lines hold it and the stated one does not."""
     stated = int(row["line"]) - 1
     if 0 <= stated < len(lines) and lines[stated].strip() == row["old"]:
         return stated
     found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not found:
         return None
-    return min(found, key=lambda i: (abs(i - stated), i))
+    if len(found) > 1:
+        where = ", ".join(str(i + 1) for i in found)
+        raise Ambiguous(f"mutant {row['id']}: line {row['line']} of {row['file']} no longer holds "
+                        f"'{row['old']}', which stands at lines {where}; state the line in the table")
+    return found[0]
 
 
 def mutate(path, row, rename=None):
@@ -141,7 +151,10 @@ def run_mutant(args, row):
     work = os.path.join(args.out, f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-    line = mutate(os.path.join(work, row["file"]), row)
+    try:
+        line = mutate(os.path.join(work, row["file"]), row)
+    except Ambiguous as error:
+        return row, "refused", str(error)
     if line is None:
         return row, "line is gone", ""
     names = named_runs(row)
@@ -266,8 +279,11 @@ def prove_mutant(args, row):
         os.makedirs(os.path.join(work, side))
         shutil.copytree("rtl", os.path.join(work, side, "rtl"))
         shutil.copytree(PROOF_DIR, os.path.join(work, side, PROOF_DIR))
-    line = mutate(os.path.join(work, "gate", row["file"]), row,
-                  rename=row["unit"] if config["method"] == "miter" else None)
+    try:
+        line = mutate(os.path.join(work, "gate", row["file"]), row,
+                      rename=row["unit"] if config["method"] == "miter" else None)
+    except Ambiguous as error:
+        return row, "refused", str(error)
     if line is None:
         return row, "line is gone", ""
     tool, text = proof_scripts(config, row, rtl_files())
@@ -349,7 +365,13 @@ def renumber(args):
             continue
         row = dict(zip(header, fields))
         with open(row["file"]) as source:
-            index = locate(source.readlines(), row)
+            lines = source.readlines()
+        try:
+            index = locate(lines, row)
+        except Ambiguous as error:
+            print(error)
+            missing += 1
+            index = int(row["line"]) - 1
         if index is None:
             print(f"mutant {row['id']}: no line of {row['file']} holds the old text")
             missing += 1
@@ -371,6 +393,20 @@ def run(args):
         print(f"mutant {row['id']} {row['unit']}:{row['line']} {row['kind']}: {row['result']}")
     proofs = [r for r in rows if is_proof(r)]
     rows = [r for r in rows if r not in waived and r not in proofs]
+
+    # Refuse the whole run before any copy is made when a row's line is ambiguous
+    refused = []
+    for row in rows + proofs:
+        with open(row["file"]) as source:
+            try:
+                locate(source.readlines(), row)
+            except Ambiguous as error:
+                refused.append(str(error))
+    if refused:
+        for text in refused:
+            print(text)
+        print(f"{len(refused)} rows refused, 0 mutants run")
+        return 1
     killed = survived = known = other = proved = unproved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result, detail in pool.map(lambda r: run_mutant(args, r), rows):
