@@ -18,15 +18,33 @@ scoreboard compares the predicted beats exactly. Two transitions depend on
 timing that a transaction model cannot know: a COMPUTING slot becoming READY
 and a RETIRED slot draining to FREE. For READY the testbench samples
 ``irq_o`` in every cycle. While SHADOW_READY is enabled and clear, and every
-other enabled cause is predicted low, the cycle in which ``irq_o`` rises is
-the cycle the slot became READY, so the model swaps at exactly the PRI start
-the engine uses. swap_traffic runs this way, with SHADOW_READY as its only
-enabled cause. Otherwise the model takes each STATUS read as the truth for
-both transitions, after checking that the transition is legal, so tests poll
-STATUS before they rely on one. A STATUS read is allowed to show the state
-from before a PRI start for four cycles after its TUSER beat, and the
-COMPUTING state in the cycle ``irq_o`` rises, because the interface does not
-fix those latencies.
+other enabled cause is predicted low, the first cycle R in which ``irq_o``
+shows it gives the model the swap rule of *Flameback-DPC interface*, section
+Swap and status timing. A PRI whose TUSER beat comes in cycle R − 1 or later
+takes the new slot, and one in cycle R − 2 or earlier runs on the old one.
+The model only sees R one cycle after the beat of cycle R − 1, so it takes a
+start that could meet READY without the swap and keeps the state from before
+it. When ``irq_o`` rises in the next cycle it takes the start again, this time
+with the swap, and a PRI of one beat is closed only once its start is
+decided. swap_traffic and swap_window run this way, with SHADOW_READY as
+their only enabled cause. When DROP_INACTIVE is enabled and the start would
+raise it, ``irq_o`` cannot tell the two causes apart, and the start stands
+without the swap. A CMD or IRQ_ENABLE write in the cycle of a start that
+turns out to swap is reported as an error, because the model cannot order
+the two.
+
+Without that view of ``irq_o`` the model takes each STATUS read as the truth
+for both transitions, after checking that the transition is legal, so tests
+poll STATUS before they rely on one. Every STATUS read is checked exactly
+against the lags of the same section. A read shows a PRI start when it
+completes in the third cycle after the TUSER beat or later, and a READY slot
+when it completes in the cycle after ``irq_o`` first shows it or later. For
+this the model keeps the STATUS value from before each PRI start of the last
+three cycles. A read that shows a slot READY while the model still has it
+COMPUTING saw a state that held two cycles earlier, so a PRI start since then
+would already have taken the slot, and the model reports that as an error.
+SWAP_DONE is set one cycle later than the other events of a PRI start, so
+IRQ_STATUS and ``irq_o`` show it from the second cycle after the TUSER beat.
 
 The publish of a noise estimate is timed the same way. An interrupt event
 sets its bit at the end of its cycle, so ``irq_o`` shows a publish in the

@@ -558,8 +558,9 @@ package fbk_model_pkg;
   // of irq_o in every cycle gives the exact cycle a slot becomes READY. Otherwise the model takes
   // every STATUS read as the truth for those transitions (after checking that they are legal), and
   // CAUSE reads for the outcome of a computation, so tests must poll STATUS before relying on such
-  // a transition. Values that depend on that timing, or on points the interface leaves open, are
-  // returned with pred_valid low and checked here against every allowed value.
+  // a transition. STATUS itself is predicted exactly, with the lags the interface gives after a PRI
+  // start and after READY. Values that depend on that timing, or on points the interface leaves open,
+  // are returned with pred_valid low and checked here against every allowed value.
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
   // Noise publishes are tracked from reset through irq_o. While NOISE_READY is enabled and clear,
   // and every other enabled cause is known to be low, irq_o rises in the cycle after a publish, so
@@ -570,12 +571,6 @@ package fbk_model_pkg;
   // output and wait a few cycles first. Before that, each read is checked against every value it
   // may hold.
   class fbk_model;
-    // The interface leaves open how many cycles after a PRI start STATUS shows its swap, and a read
-    // that completes in the cycle irq_o shows SHADOW_READY can still show the slot COMPUTING. Reads
-    // this close to either event may show the state before it.
-    localparam int START_SLACK = 4;
-    localparam int READ_SLACK = 1;
-
     out_beat_t expected[$];
 
     // Last record computed, for debugging a mismatch
@@ -662,11 +657,34 @@ package fbk_model_pkg;
     fbk_pri_info pris[$];
     longint    beats_pushed;
 
-    // Cycle count, STATUS as it was just before the last PRI start, and the cycles irq_o showed READY
+    // Cycle count, recent PRI starts with STATUS as it was just before each, the cycle irq_o first
+    // showed each slot READY, and the cycle SWAP_DONE is set for the last swap
     longint    cycles;
-    longint    start_cycle;
-    bit [31:0] status_before_start;
+    longint    start_cycles[$];
+    bit [31:0] start_before[$];
     longint    ready_cycle[2];
+    longint    swap_done_at;
+
+    // A PRI start that may meet READY. A slot is READY from the edge before irq_o first shows it, and
+    // a TUSER beat on that edge already swaps, but the model only learns that edge from irq_o one cycle
+    // later. The start is therefore taken without the swap and held with the state from before it, and
+    // redone with the swap if irq_o rises in the next cycle.
+    bit        held;
+    longint    held_cycle;
+    bit [255:0] held_tdata;
+    bit        held_tlast;
+    bit        held_write;
+    bit        held_act_valid;
+    bit        held_act_slot;
+    regset_t   held_act_rs;
+    bit        held_pend_valid;
+    bit        held_pend_wave;
+    bit        held_pend_slot;
+    regset_t   held_pend_rs;
+    slot_state_e held_slot_state[2];
+    bit [SEQ_W-1:0] held_pri_seq;
+    int        held_cnt_inact;
+    bit        held_drop_inactive;
 
     function new();
       for (int s = 0; s < 2; s++) begin
@@ -744,9 +762,11 @@ package fbk_model_pkg;
       pri_accepted = 1'b0;
       pri_beats = 0;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
-      start_cycle = cycles - START_SLACK - 1;
-      status_before_start = '0;
-      ready_cycle = '{start_cycle, start_cycle};
+      start_cycles.delete();
+      start_before.delete();
+      ready_cycle = '{-1, -1};
+      swap_done_at = -1;
+      held = 1'b0;
     endfunction
 
     // Called once per clock cycle, before that cycle's port events
@@ -1264,42 +1284,76 @@ package fbk_model_pkg;
       return v;
     endfunction
 
-    // Adopt slot transitions from a STATUS read
-    function bit status_read(bit [31:0] rdata, output bit [31:0] pred);
-      bit uncertain;
-      slot_state_e seen;
-      int watched;
-      pred = status_value();
-      if (cycles - start_cycle <= START_SLACK && rdata[9:0] == status_before_start[9:0] &&
-          rdata[9:0] != pred[9:0])
-        return 1'b0;
-      for (int s = 0; s < 2; s++)
-        if (slot_state[s] == SLOT_READY && cycles - ready_cycle[s] <= READ_SLACK &&
-            slot_state_e'(s == 0 ? rdata[5:3] : rdata[8:6]) == SLOT_COMPUTING)
-          return 1'b0;
+    static function slot_state_e status_slot(bit [31:0] status, int s);
+      return slot_state_e'(s == 0 ? status[5:3] : status[8:6]);
+    endfunction
 
-      uncertain = 1'b0;
+    static function bit [31:0] with_slot(bit [31:0] status, int s, slot_state_e state);
+      if (s == 0) status[5:3] = state;
+      else status[8:6] = state;
+      return status;
+    endfunction
+
+    // STATUS as a read that completes in this cycle returns it: the state held in its first access
+    // cycle. A PRI start shows from the third cycle after its TUSER beat, and READY from the cycle
+    // after the one in which irq_o first shows it.
+    function bit [31:0] status_visible();
+      bit [31:0] v;
+      while (start_cycles.size() != 0 && start_cycles[0] < cycles - 2) begin
+        void'(start_cycles.pop_front());
+        void'(start_before.pop_front());
+      end
+      v = (start_cycles.size() != 0) ? start_before[0] : status_value();
+      for (int s = 0; s < 2; s++)
+        if (ready_cycle[s] >= cycles && status_slot(v, s) == SLOT_READY) v = with_slot(v, s, SLOT_COMPUTING);
+      return v;
+    endfunction
+
+    // A transition adopted from STATUS, also applied to the states kept from before recent PRI starts
+    function void adopt_in_starts(int s, slot_state_e from, slot_state_e to);
+      foreach (start_before[i])
+        if (status_slot(start_before[i], s) == from) begin
+          start_before[i] = with_slot(start_before[i], s, to);
+          if (from == SLOT_COMPUTING && to == SLOT_FREE) start_before[i][1] = 1'b0;
+        end
+    endfunction
+
+    // Adopt slot transitions from a STATUS read. A slot that an event not yet visible has changed is
+    // checked exactly, and so is every field once the open transitions are adopted.
+    function bit status_read(bit [31:0] rdata, output bit [31:0] pred);
+      slot_state_e seen;
+      slot_state_e visible;
+      int watched;
+      pred = status_visible();
       for (int s = 0; s < 2; s++) begin
-        seen = slot_state_e'(s == 0 ? rdata[5:3] : rdata[8:6]);
+        seen = status_slot(rdata, s);
+        visible = status_slot(pred, s);
+        if (visible != slot_state[s]) continue;
         case (slot_state[s])
           SLOT_COMPUTING: begin
-            uncertain = 1'b1;
             if (seen == SLOT_READY && ready_watch(watched) && watched == s)
               $error("model: slot %0d READY in STATUS while irq_o has not shown SHADOW_READY", s);
-            if (seen == SLOT_READY || seen == SLOT_FREE) computation_ended(s, seen);
-            else if (seen != SLOT_COMPUTING)
+            if (seen == SLOT_READY || seen == SLOT_FREE) begin
+              // READY seen here held two cycles ago, so a PRI start since then has taken it
+              if (seen == SLOT_READY && pend_valid && pend_wave && pend_slot == s && start_cycles.size() != 0)
+                $error("model: slot %0d READY seen only in STATUS after the PRI start in cycle %0d, which took it",
+                       s, start_cycles[0]);
+              computation_ended(s, seen);
+              adopt_in_starts(s, SLOT_COMPUTING, seen);
+            end else if (seen != SLOT_COMPUTING)
               $error("model: slot %0d COMPUTING seen as %0d (a PRI start may have met an unpolled READY)", s, seen);
           end
           SLOT_RETIRED: begin
-            uncertain = 1'b1;
-            if (seen == SLOT_FREE) slot_to_free(s);
-            else if (seen != SLOT_RETIRED) $error("model: slot %0d RETIRED seen as %0d", s, seen);
+            if (seen == SLOT_FREE) begin
+              slot_to_free(s);
+              adopt_in_starts(s, SLOT_RETIRED, SLOT_FREE);
+            end else if (seen != SLOT_RETIRED) $error("model: slot %0d RETIRED seen as %0d", s, seen);
           end
           default: ;
         endcase
       end
-      pred = status_value();
-      return !uncertain;
+      pred = status_visible();
+      return 1'b1;
     endfunction
 
     // Slot s is computing towards READY, and irq_o rises exactly when it gets there: SHADOW_READY is
@@ -1320,6 +1374,15 @@ package fbk_model_pkg;
 
     // irq_o in this cycle, sampled before the cycle's port events
     function void irq_sample(bit irq);
+      held_decide(irq);
+      irq_checks(irq);
+      if (swap_done_at >= 0 && cycles >= swap_done_at) begin
+        raise(IRQ_SWAP_DONE);
+        swap_done_at = -1;
+      end
+    endfunction
+
+    function void irq_checks(bit irq);
       bit [IRQ_W-1:0] mask;
       int s;
       noise_track(irq);
@@ -1340,6 +1403,76 @@ package fbk_model_pkg;
         if (!mask[IRQ_SHADOW_READY] && irq != irq_val[IRQ_SHADOW_READY])
           $error("model: irq_o %0d with SHADOW_READY alone enabled, expected %0d", irq, irq_val[IRQ_SHADOW_READY]);
       end
+    endfunction
+
+    // A start may meet READY when the slot of a pending waveform commit is computing and irq_o will
+    // show the cycle it gets there
+    function bit start_may_meet_ready();
+      int s;
+      return pend_valid && pend_wave && slot_state[pend_slot] == SLOT_COMPUTING && ready_watch(s) &&
+             s == pend_slot;
+    endfunction
+
+    function void hold_start(bit [255:0] tdata);
+      held = 1'b1;
+      held_cycle = cycles;
+      held_tdata = tdata;
+      held_tlast = 1'b0;
+      held_write = 1'b0;
+      held_act_valid = act_valid;
+      held_act_slot = act_slot;
+      held_act_rs = act_rs;
+      held_pend_valid = pend_valid;
+      held_pend_wave = pend_wave;
+      held_pend_slot = pend_slot;
+      held_pend_rs = pend_rs;
+      held_slot_state = slot_state;
+      held_pri_seq = pri_seq;
+      held_cnt_inact = cnt_inact;
+      held_drop_inactive = irq_val[IRQ_DROP_INACTIVE];
+    endfunction
+
+    // irq_o of the cycle after a held start tells whether READY came on the start's edge. With
+    // DROP_INACTIVE enabled and raised by the start as taken, irq_o cannot tell, and the start stands.
+    function void held_decide(bit irq);
+      bit [IRQ_W-1:0] keep;
+      bit raised_drop;
+      bit watching;
+      int s;
+      if (!held) return;
+      held = 1'b0;
+      raised_drop = cnt_inact != held_cnt_inact;
+      keep = irq_val;
+      irq_val[IRQ_DROP_INACTIVE] = held_drop_inactive;
+      watching = ready_watch(s) && s == held_pend_slot && !(raised_drop && irq_enable[IRQ_DROP_INACTIVE]);
+      irq_val = keep;
+      if (!(irq && watching)) begin
+        if (held_tlast) pri_close(held_cycle);
+        return;
+      end
+      if (held_write)
+        $error("model: a CMD or IRQ_ENABLE write came in the cycle of a PRI start that met READY (cycle %0d)",
+               held_cycle);
+
+      // Undo the start as taken, then take it again with the slot READY
+      act_valid = held_act_valid;
+      act_slot = held_act_slot;
+      act_rs = held_act_rs;
+      pend_valid = held_pend_valid;
+      pend_wave = held_pend_wave;
+      pend_slot = held_pend_slot;
+      pend_rs = held_pend_rs;
+      slot_state = held_slot_state;
+      pri_seq = held_pri_seq;
+      cnt_inact = held_cnt_inact;
+      irq_val[IRQ_DROP_INACTIVE] = held_drop_inactive;
+      void'(start_cycles.pop_back());
+      void'(start_before.pop_back());
+      computation_ended(s, SLOT_READY);
+      ready_cycle[s] = cycles;
+      pri_begin(held_cycle);
+      pri_sample(held_tdata);
+      if (held_tlast) pri_close(held_cycle);
     endfunction
 
     // Interrupt bits whose value can change at a time the model cannot know
@@ -1571,6 +1704,7 @@ package fbk_model_pkg;
         raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
+      if (held && addr inside {REG_CMD, REG_IRQ_ENABLE}) held_write = 1'b1;
       case (addr)
         REG_CMD: return command(wdata);
         REG_IRQ_STATUS: begin
@@ -1678,7 +1812,7 @@ package fbk_model_pkg;
 
     // Ingress
 
-    function void pri_close();
+    function void pri_close(longint at);
       int kept, nrec;
       fbk_pri_info info;
       pri_open = 1'b0;
@@ -1687,7 +1821,7 @@ package fbk_model_pkg;
       kept = (pri_beats < nrec) ? pri_beats : nrec;
       info = new();
       info.seq = pri_cur_seq;
-      info.close_cycle = cycles;
+      info.close_cycle = at;
       info.short_pri = kept < nrec;
       if (info.short_pri) begin
         cnt_short++;
@@ -1729,16 +1863,16 @@ package fbk_model_pkg;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
     endfunction
 
-    function void pri_begin();
-      start_cycle = cycles;
-      status_before_start = status_value();
+    function void pri_begin(longint at);
+      start_cycles.push_back(at);
+      start_before.push_back(status_value());
 
       // pending swap, before acceptance
       if (pend_valid) begin
         if (!pend_wave) begin
           act_rs = pend_rs;
           pend_valid = 1'b0;
-          raise(IRQ_SWAP_DONE);
+          swap_done_at = at + 1;
         end else if (slot_state[pend_slot] == SLOT_READY) begin
           if (act_valid) slot_state[act_slot] = SLOT_RETIRED;
           slot_state[pend_slot] = SLOT_ACTIVE;
@@ -1746,7 +1880,7 @@ package fbk_model_pkg;
           act_valid = 1'b1;
           act_rs = pend_rs;
           pend_valid = 1'b0;
-          raise(IRQ_SWAP_DONE);
+          swap_done_at = at + 1;
         end
       end
 
@@ -1764,20 +1898,7 @@ package fbk_model_pkg;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
     endfunction
 
-    function void axis_beat(bit [255:0] tdata, bit tuser, bit tlast);
-      if (tuser) begin
-        if (pri_open) begin
-          cnt_framing++;
-          raise(IRQ_FRAMING);
-          pri_close();
-        end
-        pri_begin();
-      end else if (!pri_open) begin
-        cnt_framing++;
-        raise(IRQ_FRAMING);
-        return;
-      end
-
+    function void pri_sample(bit [255:0] tdata);
       if (pri_accepted && pri_beats < int'(pri_rs.n_rec)) begin
         for (int c = 0; c < NUM_CH; c++) begin
           cpx_t x;
@@ -1787,7 +1908,31 @@ package fbk_model_pkg;
         end
       end
       pri_beats++;
-      if (tlast) pri_close();
+    endfunction
+
+    function void axis_beat(bit [255:0] tdata, bit tuser, bit tlast);
+      if (held && cycles > held_cycle) held_decide(1'b0);
+      if (tuser) begin
+        if (pri_open) begin
+          cnt_framing++;
+          raise(IRQ_FRAMING);
+          pri_close(cycles);
+        end
+        if (start_may_meet_ready()) hold_start(tdata);
+        pri_begin(cycles);
+      end else if (!pri_open) begin
+        cnt_framing++;
+        raise(IRQ_FRAMING);
+        return;
+      end
+
+      pri_sample(tdata);
+
+      // A one-beat PRI closes once its start is decided
+      if (tlast) begin
+        if (held && held_cycle == cycles) held_tlast = 1'b1;
+        else pri_close(cycles);
+      end
     endfunction
   endclass
 
