@@ -333,12 +333,13 @@ package fbk_tb_feature_pkg;
       end
     endtask
 
-    // First PRI whose TUSER beat was taken at or after the given cycle, or -1
+    // First PRI to take a slot that irq_o first shows READY in the given cycle, or -1. A TUSER beat
+    // one cycle before irq_o rises already takes it.
     function int first_pri_from(longint unsigned at);
       int first;
       first = -1;
       foreach (env.in_mon.tuser_cycle[seq])
-        if (env.in_mon.tuser_cycle[seq] >= at && (first < 0 || seq < first)) first = seq;
+        if (env.in_mon.tuser_cycle[seq] + 1 >= at && (first < 0 || seq < first)) first = seq;
       return first;
     endfunction
 
