@@ -151,7 +151,27 @@ port_edges          APB setup phase in the last cycle of reset, W1C clear of
 count_both          A PRI start in the cycle a record of the same slot leaves
                     egress, swept in single cycles around it
 zmf_stall           ZMF blind-range gains under 60% output backpressure
+swap_window         A TUSER beat at each offset from three cycles before to
+                    three cycles after ``irq_o`` first shows SHADOW_READY,
+                    with the set each PRI ran on and STATUS read in every
+                    cycle around the PRI start and around READY
 ==================  ===========================================================
+
+swap_window cannot know in advance the cycle in which ``irq_o`` will rise, so
+it measures the computation time of each of its two sets first. The time is
+fixed for one configuration with the engine idle, but a slot committed with
+nothing active computes sooner, so the set of slot 0 is measured again once
+slot 1 is active. Each commit then releases its TUSER beat at the predicted
+cycle plus the wanted offset, and the offset is checked after the fact. A
+beat that lands elsewhere is still checked as a case of the offset it hit,
+the prediction is corrected from the measured time and the offset is tried
+again, up to four times. The sets differ in their channels (one channel and
+two), so the beat count of each PRI in the output stream shows which set it
+ran on. STATUS is read back to back from 14 cycles before to 14 cycles after
+the predicted rise, with the start of the reads moved by one cycle from one
+commit to the next, and further commits follow until reads have completed in
+every cycle from the start to five cycles after it and from two cycles before
+the rise to three after it. The log lists the offsets and read cycles hit.
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
 weak inputs, the dynamic-range target over 600 weak targets, noise power in

@@ -2151,6 +2151,242 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // A TUSER beat placed at each offset from -3 to +3 cycles around the first cycle irq_o shows
+  // SHADOW_READY, with STATUS read back to back around the PRI start and around READY. The computation
+  // time of each configuration is measured first and corrected after every commit, and an attempt
+  // that lands elsewhere is kept as a case of the offset it hit and then retried.
+  class fbk_test_swap_window extends fbk_test_swap_traffic;
+    fbk_cfg          cfg[2];
+    fbk_replica      rep[2];
+    longint          duration[2];
+    longint          release_lag;
+    bit              offset_hit[int];
+    bit              start_lag_hit[int];
+    bit              ready_lag_hit[int];
+    longint          read_cycle[$];
+    bit [31:0]       read_value[$];
+    bit              reading;
+    int unsigned     attempts;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    function int unsigned pri_beats(int unsigned slot);
+      return cfg[slot].num_ch() * cfg[slot].out_bins();
+    endfunction
+
+    task wait_until(longint unsigned at);
+      do begin
+        @(posedge env.sys.clk_i);
+        #0.01;
+      end while (cycle < at);
+    endtask
+
+    // STATUS back to back from one cycle to another, each read kept with the cycle it completed in
+    task read_window(longint unsigned from, longint unsigned to);
+      bit [31:0] status;
+      read_cycle.delete();
+      read_value.delete();
+      wait_until(from);
+      while (cycle < to) begin
+        read_status(status);
+        read_cycle.push_back(longint'(env.apb_drv.done_cycle) - 1);
+        read_value.push_back(status);
+      end
+    endtask
+
+    // Expected STATUS for a read completing in cycle c, after the text of the interface
+    function bit check_read(longint c, bit [31:0] v, int unsigned old_slot, longint t, longint ready_at,
+                            bit swaps, ref string why);
+      int unsigned new_slot;
+      bit          started;
+      bit          ready;
+      new_slot = 1 - old_slot;
+      started = swaps && c >= t + 3;
+      ready = c >= ready_at + 1;
+      why = "";
+      if (!v[0]) why = "no active set";
+      if (started) begin
+        if (v[1] || v[2] != new_slot || slot_state(v, new_slot) != SLOT_ACTIVE ||
+            !(slot_state(v, old_slot) inside {SLOT_RETIRED, SLOT_FREE}))
+          why = "start not shown";
+      end else begin
+        if (!v[1] || v[2] != old_slot || slot_state(v, old_slot) != SLOT_ACTIVE) why = "start shown early";
+        else if (slot_state(v, new_slot) != (ready ? SLOT_READY : SLOT_COMPUTING))
+          why = ready ? "READY not shown" : "READY shown early";
+      end
+      if (v[9] != !v[2]) why = "shadow slot";
+      return why == "";
+    endfunction
+
+    // One commit of slot s with its TUSER beat released at the given cycle, or with no beat before
+    // READY when place is 0. Returns the landing offset, or 99 when no beat was placed.
+    task attempt(int unsigned s, bit place, int want, output int landed);
+      bit              err;
+      longint unsigned t_cmd;
+      longint unsigned target;
+      longint unsigned ready_at;
+      longint          r;
+      longint          t;
+      longint          predicted;
+      int unsigned     seq;
+      int unsigned     phase;
+      bit [31:0]       status;
+      bit              swaps;
+      string           why;
+      fbk_pri          pri;
+
+      attempts++;
+      landed = 99;
+      clear_ready();
+      commit_wave(cfg[s], rep[s], err);
+      t_cmd = env.apb_drv.done_cycle;
+      check(!err, $sformatf("swap_window: waveform commit of slot %0d accepted", s));
+      predicted = longint'(t_cmd) + duration[s];
+      seq = env.in_mon.next_seq;
+
+      if (place) begin
+        stim.gap_pct = 0;
+        pri = stim.make_pri(cfg[s].n_rec, 1);
+        env.in_drv.hold = 1;
+        send_pri(pri);
+        target = predicted + want - release_lag;
+        phase = attempts % 4;
+        check(target > cycle + 40, $sformatf("swap_window: beat for offset %0d lies ahead (cycle %0d)", want, target));
+        fork
+          read_window(predicted - 14 + phase, predicted + 14);
+          begin
+            wait_until(target);
+            env.in_drv.hold = 0;
+          end
+        join
+      end
+
+      wait_ready(t_cmd, ready_at);
+      info($sformatf("swap_window: slot %0d READY %0d cycles after its commit, %0d predicted", s, ready_at - t_cmd,
+                     duration[s]));
+      duration[s] = longint'(ready_at) - longint'(t_cmd);
+      if (place) begin
+        while (!env.in_mon.tuser_cycle.exists(seq)) wait_cycles(1);
+        t = env.in_mon.tuser_cycle[seq];
+        r = ready_at;
+        release_lag = t - longint'(target);
+        landed = t - r;
+        swaps = landed >= -1;
+        info($sformatf("swap_window: offset %0d wanted, TUSER beat of PRI %0d in cycle %0d, irq_o from %0d, offset %0d",
+                       want, seq, t, ready_at, landed));
+
+        // STATUS around the start and around READY
+        foreach (read_cycle[i]) begin
+          check(check_read(read_cycle[i], read_value[i], 1 - s, t, r, swaps, why),
+                $sformatf("swap_window: offset %0d, STATUS %08h in cycle %0d (%0d from the start, %0d from READY) %s",
+                          landed, read_value[i], read_cycle[i], read_cycle[i] - t, read_cycle[i] - r, why));
+          if (landed >= -3 && landed <= 3) begin
+            if (swaps) start_lag_hit[int'(read_cycle[i] - t)] = 1;
+            ready_lag_hit[int'(read_cycle[i] - r)] = 1;
+          end
+        end
+      end
+
+      // A second PRI well after READY swaps if the first did not
+      wait_input_done();
+      wait_cycles(64);
+      stim.gap_pct = 0;
+      send_pri(stim.make_pri(cfg[s].n_rec, 1));
+      wait_input_done();
+      wait_cycles(16);
+      read_status(status);
+      check(status[0] && status[2] == s && slot_state(status, s) == SLOT_ACTIVE && !status[1],
+            $sformatf("swap_window: slot %0d ACTIVE after the second PRI, STATUS %08h", s, status));
+      expect_irq(IRQ_SWAP_DONE, 1, "swap_window: SWAP_DONE after the swap");
+      write(REG_IRQ_STATUS, 32'd1 << IRQ_SWAP_DONE);
+      drain();
+      wait_state(1 - s, SLOT_FREE, ready_at);
+
+      // The output shows which set each PRI ran on
+      if (place) begin
+        check(env.out_mon.seq_beats.exists(seq) &&
+              env.out_mon.seq_beats[seq] == pri_beats(swaps ? s : 1 - s),
+              $sformatf("swap_window: PRI %0d at offset %0d runs on slot %0d (%0d beats, expected %0d)", seq, landed,
+                        swaps ? s : 1 - s, env.out_mon.seq_beats.exists(seq) ? env.out_mon.seq_beats[seq] : 0,
+                        pri_beats(swaps ? s : 1 - s)));
+        if (landed >= -3 && landed <= 3) offset_hit[landed] = 1;
+      end
+      check(env.out_mon.seq_beats.exists(seq + (place ? 1 : 0)) &&
+            env.out_mon.seq_beats[seq+(place ? 1 : 0)] == pri_beats(s),
+            $sformatf("swap_window: PRI after READY runs on slot %0d", s));
+    endtask
+
+    task body();
+      int          landed;
+      int unsigned slot;
+      int unsigned tries;
+      string       list;
+
+      // Two sets told apart by their channels, each always committed to the same slot
+      cfg[0] = new();
+      cfg[0].set(8, 0, 64, 16, 200, 0, 8'h01);
+      cfg[1] = new();
+      cfg[1].set(8, 0, 64, 16, 200, 0, 8'h06);
+      foreach (cfg[s]) begin
+        cfg[s].pri_cycles = cfg[s].budget();
+        check(cfg[s].legal(), $sformatf("swap_window: %s is legal", cfg[s].sprint()));
+        rep[s] = chirp(cfg[s].l_u);
+      end
+      stim.randomize_mix(rep[0], cfg[0].n_rec);
+      env.apb_drv.max_idle = 0;
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+
+      // Computation time of each set, with the engine idle and the other slot active. A slot committed
+      // with nothing active computes sooner, so slot 0 is measured a second time.
+      duration = '{0, 0};
+      release_lag = 0;
+      attempt(0, 0, 0, landed);
+      attempt(1, 0, 0, landed);
+      attempt(0, 0, 0, landed);
+      slot = 1;
+
+      for (int want = -3; want <= 3; want++) begin
+        tries = 0;
+        while (!offset_hit.exists(want) && tries < 4) begin
+          attempt(slot, 1, want, landed);
+          slot = 1 - slot;
+          tries++;
+        end
+        check(offset_hit.exists(want), $sformatf("swap_window: TUSER beat placed at offset %0d", want));
+      end
+
+      // More starts until STATUS has been read at every cycle around both events
+      tries = 0;
+      while (tries < 12) begin
+        bit complete;
+        complete = 1;
+        for (int k = 0; k <= 5; k++) if (!start_lag_hit.exists(k)) complete = 0;
+        for (int k = -2; k <= 3; k++) if (!ready_lag_hit.exists(k)) complete = 0;
+        if (complete) break;
+        attempt(slot, 1, $urandom_range(4) - 1, landed);
+        slot = 1 - slot;
+        tries++;
+      end
+
+      list = "";
+      foreach (offset_hit[k]) list = {list, $sformatf(" %0d", k)};
+      info($sformatf("swap_window: offsets hit:%s, in %0d commits", list, attempts));
+      list = "";
+      foreach (start_lag_hit[k]) list = {list, $sformatf(" %0d", k)};
+      info($sformatf("swap_window: STATUS read at cycles after a swapping start:%s", list));
+      list = "";
+      foreach (ready_lag_hit[k]) list = {list, $sformatf(" %0d", k)};
+      info($sformatf("swap_window: STATUS read at cycles from irq_o rising:%s", list));
+      for (int k = 0; k <= 5; k++)
+        check(start_lag_hit.exists(k), $sformatf("swap_window: STATUS read %0d cycles after a swapping start", k));
+      for (int k = -2; k <= 3; k++)
+        check(ready_lag_hit.exists(k), $sformatf("swap_window: STATUS read %0d cycles from irq_o rising", k));
+      expect_no_overrun();
+    endtask
+  endclass
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -2168,6 +2404,7 @@ package fbk_tb_feature_pkg;
     fbk_test_fill_edge        fill_edge;
     fbk_test_counter_saturation counter_saturation;
     fbk_test_wave_gap_latency wave_gap_latency;
+    fbk_test_swap_window      swap_window;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -2185,6 +2422,7 @@ package fbk_tb_feature_pkg;
       "fill_edge": begin fill_edge = new(env); return fill_edge; end
       "wave_gap_latency": begin wave_gap_latency = new(env); return wave_gap_latency; end
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
+      "swap_window": begin swap_window = new(env); return swap_window; end
       default: return null;
     endcase
   endfunction
