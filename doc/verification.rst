@@ -167,11 +167,12 @@ beat that lands elsewhere is still checked as a case of the offset it hit,
 the prediction is corrected from the measured time and the offset is tried
 again, up to four times. The sets differ in their channels (one channel and
 two), so the beat count of each PRI in the output stream shows which set it
-ran on. STATUS is read back to back from 14 cycles before to 14 cycles after
-the predicted rise, with the start of the reads moved by one cycle from one
-commit to the next, and further commits follow until reads have completed in
-every cycle from the start to five cycles after it and from two cycles before
-the rise to three after it. The log lists the offsets and read cycles hit.
+ran on. STATUS is read back to back from about 14 cycles before to 14 cycles
+after the predicted rise, and the first read is placed so that one read
+completes a chosen number of cycles after the beat. Further commits are
+aimed at the cycles still missing until reads have completed in every cycle
+from the start to five cycles after it and from two cycles before the rise
+to three after it. The log lists the offsets and read cycles hit.
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
 weak inputs, the dynamic-range target over 600 weak targets, noise power in

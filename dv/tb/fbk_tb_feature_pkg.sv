@@ -2165,8 +2165,9 @@ package fbk_tb_feature_pkg;
     bit              ready_lag_hit[int];
     longint          read_cycle[$];
     bit [31:0]       read_value[$];
-    bit              reading;
     int unsigned     attempts;
+    longint          read_delay;
+    longint          read_period;
 
     function new(fbk_env env);
       super.new(env);
@@ -2220,9 +2221,10 @@ package fbk_tb_feature_pkg;
       return why == "";
     endfunction
 
-    // One commit of slot s with its TUSER beat released at the given cycle, or with no beat before
-    // READY when place is 0. Returns the landing offset, or 99 when no beat was placed.
-    task attempt(int unsigned s, bit place, int want, output int landed);
+    // One commit of slot s with its TUSER beat wanted at an offset from the rise of irq_o, or with no
+    // beat before READY when place is 0. One of the STATUS reads is aimed to complete the given number
+    // of cycles after the beat. Returns the landing offset, or 99 when no beat was placed.
+    task attempt(int unsigned s, bit place, int want, int aim, output int landed);
       bit              err;
       longint unsigned t_cmd;
       longint unsigned target;
@@ -2231,7 +2233,7 @@ package fbk_tb_feature_pkg;
       longint          t;
       longint          predicted;
       int unsigned     seq;
-      int unsigned     phase;
+      longint          from;
       bit [31:0]       status;
       bit              swaps;
       string           why;
@@ -2252,10 +2254,13 @@ package fbk_tb_feature_pkg;
         env.in_drv.hold = 1;
         send_pri(pri);
         target = predicted + want - release_lag;
-        phase = attempts % 4;
         check(target > cycle + 40, $sformatf("swap_window: beat for offset %0d lies ahead (cycle %0d)", want, target));
+
+        // The reads start about 14 cycles before the predicted rise, in step with the aimed cycle
+        from = longint'(target) + release_lag + aim - read_delay;
+        from -= read_period * ((from - (predicted - 16)) / read_period);
         fork
-          read_window(predicted - 14 + phase, predicted + 14);
+          read_window(from, predicted + 14);
           begin
             wait_until(target);
             env.in_drv.hold = 0;
@@ -2272,6 +2277,10 @@ package fbk_tb_feature_pkg;
         t = env.in_mon.tuser_cycle[seq];
         r = ready_at;
         release_lag = t - longint'(target);
+        if (read_cycle.size() > 1) begin
+          read_delay = read_cycle[0] - from;
+          read_period = read_cycle[1] - read_cycle[0];
+        end
         landed = t - r;
         swaps = landed >= -1;
         info($sformatf("swap_window: offset %0d wanted, TUSER beat of PRI %0d in cycle %0d, irq_o from %0d, offset %0d",
@@ -2342,30 +2351,43 @@ package fbk_tb_feature_pkg;
       // with nothing active computes sooner, so slot 0 is measured a second time.
       duration = '{0, 0};
       release_lag = 0;
-      attempt(0, 0, 0, landed);
-      attempt(1, 0, 0, landed);
-      attempt(0, 0, 0, landed);
+      read_delay = 2;
+      read_period = 4;
+      attempt(0, 0, 0, 0, landed);
+      attempt(1, 0, 0, 0, landed);
+      attempt(0, 0, 0, 0, landed);
       slot = 1;
 
       for (int want = -3; want <= 3; want++) begin
         tries = 0;
         while (!offset_hit.exists(want) && tries < 4) begin
-          attempt(slot, 1, want, landed);
+          attempt(slot, 1, want, want + 3, landed);
           slot = 1 - slot;
           tries++;
         end
         check(offset_hit.exists(want), $sformatf("swap_window: TUSER beat placed at offset %0d", want));
       end
 
-      // More starts until STATUS has been read at every cycle around both events
+      // More starts, each aimed at a cycle around the start or around READY not yet read
       tries = 0;
       while (tries < 12) begin
-        bit complete;
-        complete = 1;
-        for (int k = 0; k <= 5; k++) if (!start_lag_hit.exists(k)) complete = 0;
-        for (int k = -2; k <= 3; k++) if (!ready_lag_hit.exists(k)) complete = 0;
-        if (complete) break;
-        attempt(slot, 1, $urandom_range(4) - 1, landed);
+        int want;
+        int aim;
+        bit found;
+        want = $urandom_range(4) - 1;
+        found = 0;
+        for (int k = 0; k <= 5 && !found; k++)
+          if (!start_lag_hit.exists(k)) begin
+            aim = k;
+            found = 1;
+          end
+        for (int k = -2; k <= 3 && !found; k++)
+          if (!ready_lag_hit.exists(k)) begin
+            aim = k + want;
+            found = 1;
+          end
+        if (!found) break;
+        attempt(slot, 1, want, aim, landed);
         slot = 1 - slot;
         tries++;
       end
