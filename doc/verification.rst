@@ -18,15 +18,33 @@ scoreboard compares the predicted beats exactly. Two transitions depend on
 timing that a transaction model cannot know: a COMPUTING slot becoming READY
 and a RETIRED slot draining to FREE. For READY the testbench samples
 ``irq_o`` in every cycle. While SHADOW_READY is enabled and clear, and every
-other enabled cause is predicted low, the cycle in which ``irq_o`` rises is
-the cycle the slot became READY, so the model swaps at exactly the PRI start
-the engine uses. swap_traffic runs this way, with SHADOW_READY as its only
-enabled cause. Otherwise the model takes each STATUS read as the truth for
-both transitions, after checking that the transition is legal, so tests poll
-STATUS before they rely on one. A STATUS read is allowed to show the state
-from before a PRI start for four cycles after its TUSER beat, and the
-COMPUTING state in the cycle ``irq_o`` rises, because the interface does not
-fix those latencies.
+other enabled cause is predicted low, the first cycle R in which ``irq_o``
+shows it gives the model the swap rule of *Flameback-DPC interface*, section
+Swap and status timing. A PRI whose TUSER beat comes in cycle R − 1 or later
+takes the new slot, and one in cycle R − 2 or earlier runs on the old one.
+The model only sees R one cycle after the beat of cycle R − 1, so it takes a
+start that could meet READY without the swap and keeps the state from before
+it. When ``irq_o`` rises in the next cycle it takes the start again, this time
+with the swap, and a PRI of one beat is closed only once its start is
+decided. swap_traffic and swap_window run this way, with SHADOW_READY as
+their only enabled cause. When DROP_INACTIVE is enabled and the start would
+raise it, ``irq_o`` cannot tell the two causes apart, and the start stands
+without the swap. A CMD or IRQ_ENABLE write in the cycle of a start that
+turns out to swap is reported as an error, because the model cannot order
+the two.
+
+Without that view of ``irq_o`` the model takes each STATUS read as the truth
+for both transitions, after checking that the transition is legal, so tests
+poll STATUS before they rely on one. Every STATUS read is checked exactly
+against the lags of the same section. A read shows a PRI start when it
+completes in the third cycle after the TUSER beat or later, and a READY slot
+when it completes in the cycle after ``irq_o`` first shows it or later. For
+this the model keeps the STATUS value from before each PRI start of the last
+three cycles. A read that shows a slot READY while the model still has it
+COMPUTING saw a state that held two cycles earlier, so a PRI start since then
+would already have taken the slot, and the model reports that as an error.
+SWAP_DONE is set one cycle later than the other events of a PRI start, so
+IRQ_STATUS and ``irq_o`` show it from the second cycle after the TUSER beat.
 
 The publish of a noise estimate is timed the same way. An interrupt event
 sets its bit at the end of its cycle, so ``irq_o`` shows a publish in the
@@ -133,7 +151,28 @@ port_edges          APB setup phase in the last cycle of reset, W1C clear of
 count_both          A PRI start in the cycle a record of the same slot leaves
                     egress, swept in single cycles around it
 zmf_stall           ZMF blind-range gains under 60% output backpressure
+swap_window         A TUSER beat at each offset from three cycles before to
+                    three cycles after ``irq_o`` first shows SHADOW_READY,
+                    with the set each PRI ran on and STATUS read in every
+                    cycle around the PRI start and around READY
 ==================  ===========================================================
+
+swap_window cannot know in advance the cycle in which ``irq_o`` will rise, so
+it measures the computation time of each of its two sets first. The time is
+fixed for one configuration with the engine idle, but a slot committed with
+nothing active computes sooner, so the set of slot 0 is measured again once
+slot 1 is active. Each commit then releases its TUSER beat at the predicted
+cycle plus the wanted offset, and the offset is checked after the fact. A
+beat that lands elsewhere is still checked as a case of the offset it hit,
+the prediction is corrected from the measured time and the offset is tried
+again, up to four times. The sets differ in their channels (one channel and
+two), so the beat count of each PRI in the output stream shows which set it
+ran on. STATUS is read back to back from about 14 cycles before to 14 cycles
+after the predicted rise, and the first read is placed so that one read
+completes a chosen number of cycles after the beat. Further commits are
+aimed at the cycles still missing until reads have completed in every cycle
+from the start to five cycles after it and from two cycles before the rise
+to three after it. The log lists the offsets and read cycles hit.
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
 weak inputs, the dynamic-range target over 600 weak targets, noise power in
@@ -273,9 +312,14 @@ column names: ``equiv_induct`` for a change of logic, an induction miter from
 reset for a change of reset value, and identical elaboration in the synthesis
 front end for row 23. The configurations lie in ``dv/mutants/eq``. A proof
 that cannot run or does not pass fails the target. When RTL edits move a
-line, the script uses the nearest line of the same file that holds the old
-text and reports the new number, and ``scripts/mutants.py --renumber
---table dv/mutants/mutants.tsv`` writes the found numbers into the table.
+line, the script looks for the old text elsewhere in the same file. If it
+stands on exactly one line, that line is used and its number reported, and
+``scripts/mutants.py --renumber --table dv/mutants/mutants.tsv`` writes such
+numbers into the table. If it stands on several lines, the row is refused,
+because the script cannot tell which copy the bug was drawn on. A refused row
+names the lines that hold the text and fails ``make mutants`` before any
+mutant runs, and ``--renumber`` leaves its line as it is and fails too, so
+the line must be stated by hand.
 
 Gate-level simulation
 ---------------------
