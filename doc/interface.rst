@@ -261,6 +261,14 @@ earlier shows the state from before it. In the same way a read that completes
 in cycle R shows the slot still COMPUTING, and one that completes in cycle
 R + 1 or later shows it READY.
 
+The slot that a swap retires is RETIRED from edge t + 1. It turns FREE at the
+edge after the first cycle that finds it RETIRED with no record in flight. If
+none of its records is in flight at the swap, it is FREE from edge t + 2, so a
+read that completes in cycle t + 3 shows it RETIRED and one that completes in
+cycle t + 4 or later shows it FREE. Otherwise it is FREE from the edge after
+the one at which its last record's frame leaves egress (the record's
+``rec_done``).
+
 Table port
 ----------
 
