@@ -128,10 +128,10 @@ at least PRI_CYCLES apart. It is built from these terms:
   word to the first word of the PRI's last channel frame,
 * ``L = F + G + N_fft + U·N_rec + 16464``, from TLAST to the last output beat.
 
-F holds 10 cycles for the record bank to close and the first read to start,
+F holds 11 cycles for the record bank to close and the first read to start,
 N_fft + 4,153 for the forward transform to fill a spectrum buffer, N_fft + 11
-for the split pass in real mode, up to 43 for planning the frame and the
-multiplier's pipeline, and 23 cycles of margin (34 in complex mode, which has
+for the split pass in real mode, up to 44 for planning the frame and the
+multiplier's pipeline, and 21 cycles of margin (32 in complex mode, which has
 no split pass). Channel frames follow each
 other at the inverse input without a gap while spectra are ready. A record can
 only be read once the buffer of the record two places before it has been read
@@ -146,7 +146,7 @@ read after it has landed. The check adds it to every configuration, since it
 does not know the mode of the records before it. The U·N_rec + 16,464 term
 runs from the last frame's first word at the inverse input to the last output
 beat: 16,441 cycles through the inverse transform, U·N_rec − 1 cycles to the
-last emitted bin, 11 cycles through egress and 13 cycles of margin.
+last emitted bin, 12 cycles through egress and 12 cycles of margin.
 
 The second condition covers a waveform frame of up to 16,384 words that
 starts directly after a PRI's last channel frame. It ends at most
