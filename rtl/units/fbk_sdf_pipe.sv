@@ -35,11 +35,15 @@ module fbk_sdf_pipe
   `include "fbk_assert.svh"
 
   // Stage outputs, index 0 is the pipeline input
-  logic                  valid [NUM_STAGES+1];
-  logic                  sof   [NUM_STAGES+1];
-  logic [    LOG2_W-1:0] n_log2[NUM_STAGES+1];
-  logic [NUM_STAGES-1:0] shift [NUM_STAGES+1];
-  logic [   2*WIDTH-1:0] data  [NUM_STAGES+1];
+  logic                  valid      [NUM_STAGES+1];
+  logic                  sof        [NUM_STAGES+1];
+  logic [    LOG2_W-1:0] n_log2     [NUM_STAGES+1];
+  logic [NUM_STAGES-1:0] shift      [NUM_STAGES+1];
+  logic [   2*WIDTH-1:0] data       [NUM_STAGES+1];
+  // Tag of each stage output at its next enable
+  logic                  next_valid [NUM_STAGES+1];
+  logic                  next_sof   [NUM_STAGES+1];
+  logic [    LOG2_W-1:0] next_n_log2[NUM_STAGES+1];
 
   assign valid[0]  = in_valid_i;
   assign sof[0]    = in_sof_i;
@@ -47,12 +51,20 @@ module fbk_sdf_pipe
   assign shift[0]  = in_shift_i;
   assign data[0]   = in_data_i;
 
+  // Stage 1 keeps its select behind the input register, so it needs no next tag
+  assign next_valid[0]  = in_valid_i;
+  assign next_sof[0]    = in_sof_i;
+  assign next_n_log2[0] = in_n_log2_i;
+
   for (genvar s = 1; s <= NUM_STAGES; s++) begin : g_stage
     logic                  st_valid;
     logic                  st_sof;
     logic [    LOG2_W-1:0] st_n_log2;
     logic [NUM_STAGES-1:0] st_shift;
     logic [   2*WIDTH-1:0] st_data;
+    logic                  st_next_valid;
+    logic                  st_next_sof;
+    logic [    LOG2_W-1:0] st_next_n_log2;
 
     if (s % 2 == 1 && s >= 3) begin : g_twiddle
       fbk_sdf_twiddle #(
@@ -62,20 +74,23 @@ module fbk_sdf_pipe
           .INVERSE   (INVERSE),
           .MUL_STAGES(MUL_STAGES)
       ) u_twiddle (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .en_i        (twiddle_en_i[(s-3)/2]),
-          .mul_en_i    (mul_en_i[4*((s-3)/2)+:4]),
-          .in_valid_i  (valid[s-1]),
-          .in_sof_i    (sof[s-1]),
-          .in_n_log2_i (n_log2[s-1]),
-          .in_shift_i  (shift[s-1]),
-          .in_data_i   (data[s-1]),
-          .out_valid_o (st_valid),
-          .out_sof_o   (st_sof),
-          .out_n_log2_o(st_n_log2),
-          .out_shift_o (st_shift),
-          .out_data_o  (st_data)
+          .clk_i            (clk_i),
+          .rst_ni           (rst_ni),
+          .en_i             (twiddle_en_i[(s-3)/2]),
+          .mul_en_i         (mul_en_i[4*((s-3)/2)+:4]),
+          .in_valid_i       (valid[s-1]),
+          .in_sof_i         (sof[s-1]),
+          .in_n_log2_i      (n_log2[s-1]),
+          .in_shift_i       (shift[s-1]),
+          .in_data_i        (data[s-1]),
+          .out_next_valid_o (st_next_valid),
+          .out_next_sof_o   (st_next_sof),
+          .out_next_n_log2_o(st_next_n_log2),
+          .out_valid_o      (st_valid),
+          .out_sof_o        (st_sof),
+          .out_n_log2_o     (st_n_log2),
+          .out_shift_o      (st_shift),
+          .out_data_o       (st_data)
       );
     end else begin : g_direct
       assign st_valid  = valid[s-1];
@@ -83,28 +98,38 @@ module fbk_sdf_pipe
       assign st_n_log2 = n_log2[s-1];
       assign st_shift  = shift[s-1];
       assign st_data   = data[s-1];
+      assign st_next_valid  = next_valid[s-1];
+      assign st_next_sof    = next_sof[s-1];
+      assign st_next_n_log2 = next_n_log2[s-1];
     end
 
     fbk_sdf_stage #(
         .STAGE     (s),
         .NUM_STAGES(NUM_STAGES),
         .WIDTH     (WIDTH),
-        .INVERSE   (INVERSE)
+        .INVERSE   (INVERSE),
+        .EARLY_SEL (s > 1)
     ) u_stage (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .en_i        (stage_en_i[s-1]),
-        .line_en_i   (line_en_i[s-1]),
-        .in_valid_i  (st_valid),
-        .in_sof_i    (st_sof),
-        .in_n_log2_i (st_n_log2),
-        .in_shift_i  (st_shift),
-        .in_data_i   (st_data),
-        .out_valid_o (valid[s]),
-        .out_sof_o   (sof[s]),
-        .out_n_log2_o(n_log2[s]),
-        .out_shift_o (shift[s]),
-        .out_data_o  (data[s])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .en_i             (stage_en_i[s-1]),
+        .line_en_i        (line_en_i[s-1]),
+        .in_valid_i       (st_valid),
+        .in_sof_i         (st_sof),
+        .in_n_log2_i      (st_n_log2),
+        .in_shift_i       (st_shift),
+        .in_data_i        (st_data),
+        .in_next_valid_i  (st_next_valid),
+        .in_next_sof_i    (st_next_sof),
+        .in_next_n_log2_i (st_next_n_log2),
+        .out_next_valid_o (next_valid[s]),
+        .out_next_sof_o   (next_sof[s]),
+        .out_next_n_log2_o(next_n_log2[s]),
+        .out_valid_o      (valid[s]),
+        .out_sof_o        (sof[s]),
+        .out_n_log2_o     (n_log2[s]),
+        .out_shift_o      (shift[s]),
+        .out_data_o       (data[s])
     );
   end
 

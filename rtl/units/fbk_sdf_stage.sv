@@ -10,7 +10,9 @@ module fbk_sdf_stage
     parameter int unsigned STAGE      = 1,
     parameter int unsigned NUM_STAGES = FWD_MAX_LOG2,
     parameter int unsigned WIDTH      = FWD_W,
-    parameter bit          INVERSE    = 1'b0
+    parameter bit          INVERSE    = 1'b0,
+    // Take the butterfly select from the in_next_* tag a cycle ahead
+    parameter bit          EARLY_SEL  = 1'b0
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -22,6 +24,13 @@ module fbk_sdf_stage
     input  logic [    LOG2_W-1:0] in_n_log2_i,
     input  logic [NUM_STAGES-1:0] in_shift_i,
     input  logic [   2*WIDTH-1:0] in_data_i,
+    // Tag that in_valid_i, in_sof_i and in_n_log2_i take at the next enable
+    input  logic                  in_next_valid_i,
+    input  logic                  in_next_sof_i,
+    input  logic [    LOG2_W-1:0] in_next_n_log2_i,
+    output logic                  out_next_valid_o,
+    output logic                  out_next_sof_o,
+    output logic [    LOG2_W-1:0] out_next_n_log2_o,
     output logic                  out_valid_o,
     output logic                  out_sof_o,
     output logic [    LOG2_W-1:0] out_n_log2_o,
@@ -51,6 +60,10 @@ module fbk_sdf_stage
   logic [     STAGE-1:0] pos;
   logic                  second_half;
   logic                  rotate;
+  // Select copies: out and park muxes, then the re and im operand swaps and
+  // the re and im sign swaps
+  logic [           1:0] half_sel;
+  logic [           3:0] rotate_sel;
   logic                  do_round;
   logic                  wraps;
   logic [     TAG_W-1:0] in_tag;
@@ -86,6 +99,54 @@ module fbk_sdf_stage
     assign rotate = pos[STAGE-2];
   end else begin : g_no_rotate
     assign rotate = 1'b0;
+  end
+
+  // The select drives over a hundred loads, so in the later stages it is
+  // computed from the next tag and count and registered in copies, one for
+  // each group of loads.
+  if (EARLY_SEL) begin : g_early_sel
+    logic [STAGE-1:0] count_next;
+    logic [STAGE-1:0] pos_next;
+    logic             half_next;
+    logic             rotate_next;
+    logic [      1:0] half_sel_q;
+    logic [      3:0] rotate_sel_q;
+
+    assign count_next = in_valid_i ? pos + 1'b1 : count_q;
+    assign pos_next   = in_next_sof_i ? '0 : count_next;
+    assign half_next  = in_next_valid_i && (32'(in_next_n_log2_i) >= STAGE) && pos_next[STAGE-1];
+
+    if (STAGE % 2 == 0) begin : g_rotate_next
+      assign rotate_next = pos_next[STAGE-2];
+    end else begin : g_no_rotate_next
+      assign rotate_next = 1'b0;
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        half_sel_q   <= '0;
+        rotate_sel_q <= '0;
+      end else if (en_i) begin
+        half_sel_q   <= {2{half_next}};
+        rotate_sel_q <= {4{rotate_next}};
+      end
+    end
+
+    assign half_sel   = half_sel_q;
+    assign rotate_sel = rotate_sel_q;
+
+    `FBK_ASSERT(a_early_half, half_sel_q == {2{second_half}})
+    `FBK_ASSERT(a_early_rotate, rotate_sel_q == {4{rotate}})
+  end else begin : g_late_sel
+    assign half_sel   = {2{second_half}};
+    assign rotate_sel = {4{rotate}};
+
+    // Only the stages with an early select read the next tag
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_next;
+    assign unused_next = ^{in_next_valid_i, in_next_sof_i, in_next_n_log2_i};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // Word tag
@@ -158,10 +219,10 @@ module fbk_sdf_stage
     x_re = in_data_i[WIDTH-1:0];
     x_im = in_data_i[2*WIDTH-1:WIDTH];
 
-    opnd_re = rotate ? x_im : x_re;
-    opnd_im = rotate ? x_re : x_im;
-    neg_re = rotate && INVERSE;
-    neg_im = rotate && !INVERSE;
+    opnd_re = rotate_sel[0] ? x_im : x_re;
+    opnd_im = rotate_sel[1] ? x_re : x_im;
+    neg_re = rotate_sel[2] && INVERSE;
+    neg_im = rotate_sel[3] && !INVERSE;
 
     // u - x + r is u + ~x + 1 + r
     plus_re = add_select(SUM_W'(u_re), SUM_W'(opnd_re), {1'b0, do_round});
@@ -177,14 +238,19 @@ module fbk_sdf_stage
     wraps = (sum_re[WIDTH] != sum_re[WIDTH-1]) || (sum_im[WIDTH] != sum_im[WIDTH-1])
         || (diff_re[WIDTH] != diff_re[WIDTH-1]) || (diff_im[WIDTH] != diff_im[WIDTH-1]);
 
-    if (!second_half) begin
-      out_d  = line_data;
+    if (!half_sel[0]) begin
+      out_d = line_data;
+    end else if (do_round) begin
+      out_d = {sum_im[SUM_W-1:1], sum_re[SUM_W-1:1]};
+    end else begin
+      out_d = {sum_im[WIDTH-1:0], sum_re[WIDTH-1:0]};
+    end
+
+    if (!half_sel[1]) begin
       park_d = in_data_i;
     end else if (do_round) begin
-      out_d  = {sum_im[SUM_W-1:1], sum_re[SUM_W-1:1]};
       park_d = {diff_im[SUM_W-1:1], diff_re[SUM_W-1:1]};
     end else begin
-      out_d  = {sum_im[WIDTH-1:0], sum_re[WIDTH-1:0]};
       park_d = {diff_im[WIDTH-1:0], diff_re[WIDTH-1:0]};
     end
   end
@@ -212,6 +278,10 @@ module fbk_sdf_stage
       out_q  <= out_d;
     end
   end
+
+  assign out_next_valid_o  = line_tag[TAG_VALID];
+  assign out_next_sof_o    = line_tag[TAG_SOF];
+  assign out_next_n_log2_o = line_tag[TAG_SIZE+:LOG2_W];
 
   assign out_valid_o  = out_valid_q;
   assign out_sof_o    = out_sof_q;

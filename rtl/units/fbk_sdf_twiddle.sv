@@ -23,6 +23,10 @@ module fbk_sdf_twiddle
     input  logic [    LOG2_W-1:0] in_n_log2_i,
     input  logic [NUM_STAGES-1:0] in_shift_i,
     input  logic [   2*WIDTH-1:0] in_data_i,
+    // Tag that out_valid_o, out_sof_o and out_n_log2_o take at the next enable
+    output logic                  out_next_valid_o,
+    output logic                  out_next_sof_o,
+    output logic [    LOG2_W-1:0] out_next_n_log2_o,
     output logic                  out_valid_o,
     output logic                  out_sof_o,
     output logic [    LOG2_W-1:0] out_n_log2_o,
@@ -40,6 +44,7 @@ module fbk_sdf_twiddle
   localparam int unsigned PROD_W = WIDTH + TW_W;
   localparam int unsigned ACC_W = PROD_W + 1;
   localparam int unsigned KEPT_W = ACC_W - TW_FRAC;
+  localparam int unsigned ACC_LOW_W = ACC_W / 2;
   localparam int unsigned TAG_W = 2 + LOG2_W + NUM_STAGES;
 
   typedef logic signed [WIDTH-1:0] word_t;
@@ -163,13 +168,35 @@ module fbk_sdf_twiddle
       .p_o  (prod_ir)
   );
 
-  // Sums with the rounding constant
+  // Sums with the rounding constant. A row of 3:2 adders takes the constant
+  // and the carry of a difference, and the halves of the last add run side
+  // by side with a carry select, because a 50-bit ripple misses the clock.
+  function automatic acc_t round_sum(input acc_t x, input acc_t y, input bit sub);
+    acc_t y_signed;
+    acc_t k;
+    acc_t s;
+    acc_t c;
+    logic [ACC_LOW_W:0] low;
+    logic [ACC_W-ACC_LOW_W-1:0] high_plain;
+    logic [ACC_W-ACC_LOW_W-1:0] high_carry;
+
+    y_signed = sub ? ~y : y;
+    k = ACC_W'(1 << (TW_FRAC - 1)) + ACC_W'(sub);
+    s = x ^ y_signed ^ k;
+    c = ((x & y_signed) | (x & k) | (y_signed & k)) << 1;
+
+    low = (ACC_LOW_W + 1)'(s[ACC_LOW_W-1:0]) + (ACC_LOW_W + 1)'(c[ACC_LOW_W-1:0]);
+    high_plain = s[ACC_W-1:ACC_LOW_W] + c[ACC_W-1:ACC_LOW_W];
+    high_carry = s[ACC_W-1:ACC_LOW_W] + c[ACC_W-1:ACC_LOW_W] + 1'b1;
+    return {low[ACC_LOW_W] ? high_carry : high_plain, low[ACC_LOW_W-1:0]};
+  endfunction
+
   if (INVERSE) begin : g_conj
-    assign acc_re = ACC_W'(prod_rr) + ACC_W'(prod_ii) + ACC_W'(1 << (TW_FRAC - 1));
-    assign acc_im = ACC_W'(prod_ir) - ACC_W'(prod_ri) + ACC_W'(1 << (TW_FRAC - 1));
+    assign acc_re = round_sum(ACC_W'(prod_rr), ACC_W'(prod_ii), 1'b0);
+    assign acc_im = round_sum(ACC_W'(prod_ir), ACC_W'(prod_ri), 1'b1);
   end else begin : g_plain
-    assign acc_re = ACC_W'(prod_rr) - ACC_W'(prod_ii) + ACC_W'(1 << (TW_FRAC - 1));
-    assign acc_im = ACC_W'(prod_ri) + ACC_W'(prod_ir) + ACC_W'(1 << (TW_FRAC - 1));
+    assign acc_re = round_sum(ACC_W'(prod_rr), ACC_W'(prod_ii), 1'b1);
+    assign acc_im = round_sum(ACC_W'(prod_ri), ACC_W'(prod_ir), 1'b0);
   end
 
   always_ff @(posedge clk_i) begin
@@ -192,6 +219,9 @@ module fbk_sdf_twiddle
   end
 
   assign {out_shift_o, out_n_log2_o, out_sof_o, out_valid_o} = tag_q[LATENCY-1];
+  assign out_next_valid_o  = tag_q[LATENCY-2][0];
+  assign out_next_sof_o    = tag_q[LATENCY-2][1];
+  assign out_next_n_log2_o = tag_q[LATENCY-2][2+:LOG2_W];
 
   // The product must fit the word again after rounding
   `FBK_ASSERT(a_re_fits, out_valid_o |-> kept_re_q == KEPT_W'(word_t'(kept_re_q[WIDTH-1:0])))
