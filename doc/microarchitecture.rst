@@ -97,6 +97,24 @@ the high index bits, places the values by quadrant and registers the
 twiddle. The ROM returns a twiddle three enabled cycles after its index,
 which the latencies below already count.
 
+The transforms' multipliers (``fbk_mul``) keep their latency of three
+enabled cycles. The first stage holds the operands, with a copy of each for
+every limb of the other operand, and ``keep`` stops synthesis from joining
+these copies or the registers of two multipliers that share a twiddle. The
+limbs are cut to near-equal widths, so a 29 × 20 product takes four limb
+products of at most 16 × 11 bits in the second stage. The third stage
+reduces the limb products to two words with carry-save adders and adds them
+in two halves with a carry select. The twiddle unit adds its two products
+and the rounding constant the same way. Both give the same bits as before.
+
+An SDF stage from stage 2 on registers its butterfly selects (first or
+second half, and the −j rotation) a cycle ahead, from the tag that its input
+takes at the next enable and its own count. The stage or twiddle unit in
+front provides that tag, which is the input of its output tag registers. The
+selects are kept in one copy per group of loads, and an assertion checks them
+against the selects computed from the current input. The stage latency does
+not change.
+
 The forward transform registers its folded table request (``fold_rd_en``,
 ``fold_rd_slot``, ``fold_rd_addr``) one cycle after the bin enters the
 statistics, and the waveform unit registers the read data, so the entry
