@@ -10,10 +10,22 @@ set output_delay_max [expr {0.30 * $clock_period}]
 set input_delay_min  50
 set output_delay_min 50
 
+# Design name
+# current_design gives the name in the router and a design object in
+# synthesis, where get_name turns it into the name.
+set design_name [current_design]
+catch {set design_name [get_name $design_name]}
+
 # Data ports
-# rst_ni is left out on purpose. It is asynchronous and only reaches the
-# reset synchronizer, whose two flops take its release.
-set clock_and_reset [get_ports -quiet {clk_i rst_ni}]
+# In fbk_top rst_ni is asynchronous and only reaches the reset synchronizer,
+# so it gets no delay there. Inside the chip a unit's rst_ni comes from that
+# synchronizer's flop, so in a unit layout it is timed like any other input
+# and its recovery and removal checks are met against the same budget.
+if {$design_name eq "fbk_top"} {
+  set clock_and_reset [get_ports -quiet {clk_i rst_ni}]
+} else {
+  set clock_and_reset [get_ports -quiet {clk_i}]
+}
 set data_inputs [delete_from_list [all_inputs] $clock_and_reset]
 set data_outputs [all_outputs]
 

@@ -18,6 +18,23 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
 }
 
+# Recovery and removal per corner
+# These checks fall in the asynchronous path group. A corner without them
+# writes no number, so that the reader fails on it.
+foreach corner $::env(CORNERS) {
+  set slacks {}
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay \
+      -corner $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      lappend slacks none
+    } else {
+      lappend slacks [format "%.1f" [get_property [lindex $paths 0] slack]]
+    }
+  }
+  puts $summary "reset $corner recovery [lindex $slacks 0] removal [lindex $slacks 1]"
+}
+
 # Routed nets
 # A signal net with two or more pins needs a wire. Power and ground are
 # left to the grid.
