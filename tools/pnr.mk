@@ -14,7 +14,6 @@ PNR_SYN      = $(PNR_DIR)/syn/$(UNIT)
 PNR_FLOW     = $(PNR_DIR)/flow
 PNR_RESULTS  = $(PNR_FLOW)/results/asap7/fbk/base
 PNR_EQ       = $(PNR_DIR)/eq
-PNR_DEFINES  = $(if $(filter $(UNIT),$(LAYOUT_REDUCED)),$(LAYOUT_REDUCED_DEFINE))
 PNR_UNITS   ?= $(LAYOUT_UNITS)
 PNR_TIMES    = $(PNR_DIR)/run_time.rpt
 
@@ -51,7 +50,7 @@ pnr-synth:
 	mkdir -p $(PNR_DIR)
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYNTH_DIR=$(PNR_DIR)/syn SYNTH_THREADS=$(PNR_CORES) \
-	  SYNTH_DEFINES='$(PNR_DEFINES)' SYNTH_STAGES=$(PNR_SYN)/stages || exit 1; \
+	  SYNTH_STAGES=$(PNR_SYN)/stages || exit 1; \
 	echo "synthesis $$(( $$(date +%s) - start )) s" > $(PNR_TIMES)
 
 pnr-layout:
@@ -70,7 +69,7 @@ pnr-report:
 	$(PYTHON) scripts/layout_report.py --run $(PNR_DIR) --top $(UNIT) \
 	  > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
-# Reference from the same sources and defines as synthesis, with the RAM
+# Reference from the same sources as synthesis, with the RAM
 # macros as boxes, against the routed netlist without fill and tap cells
 pnr-eq:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>"; exit 1; }
@@ -78,7 +77,7 @@ pnr-eq:
 	rm -rf $(PNR_EQ)
 	mkdir -p $(PNR_EQ)/in
 	gatesyn ref --top $(UNIT) $(addprefix --lib ,$(EQ_LIBS)) \
-	  $(addprefix -D,$(PNR_DEFINES)) --findings $(PNR_EQ)/in/findings.txt \
+	  --findings $(PNR_EQ)/in/findings.txt \
 	  -o $(PNR_EQ)/in/ref.v rtl/fbk_pkg.sv -f rtl/common/common.f -f $(UNIT_F) \
 	  > $(PNR_EQ)/ref.log 2>&1 || { tail -n 20 $(PNR_EQ)/ref.log; exit 1; }
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v
