@@ -17,6 +17,12 @@ PNR_EQ       = $(PNR_DIR)/eq
 PNR_UNITS   ?= $(LAYOUT_UNITS)
 PNR_TIMES    = $(PNR_DIR)/run_time.rpt
 
+# The whole engine runs through the same steps from the full source list
+PNR_TOP       = fbk_top
+PNR_TOP_CORES ?= 6
+PNR_SYNTH_GOAL = $(if $(filter $(PNR_TOP),$(UNIT)),synth,synth-unit UNIT=$(UNIT))
+PNR_SOURCES    = $(if $(filter $(PNR_TOP),$(UNIT)),-f rtl/fbk.f,rtl/fbk_pkg.sv -f rtl/common/common.f -f $(UNIT_F))
+
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder of the job with its inputs one level down.
 EQ_WALL_S   ?= 3000
@@ -28,13 +34,26 @@ PNR_FLOW_MAKE = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Mak
   SYNTH_NETLIST_FILES=$(abspath $(PNR_SYN)/$(UNIT).v) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-report pnr-eq
+.PHONY: pnr pnr-top pnr-table pnr-unit pnr-synth pnr-layout pnr-report pnr-eq
 
 # Every unit in turn; a failed unit does not stop the next one
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
-	done; exit $$status
+	done; \
+	$(PYTHON) scripts/layout_report.py --table $(addprefix $(PNR_ROOT)/,$(PNR_UNITS)) \
+	  > $(PNR_ROOT)/table.md || status=1; \
+	echo; cat $(PNR_ROOT)/table.md; exit $$status
+
+# Whole engine
+# Not part of make pnr. It takes hours and far more memory than a unit, and
+# its routed netlist is proved in one piece like a unit's.
+pnr-top:
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(PNR_TOP) PNR_CORES=$(PNR_TOP_CORES)
+
+# The table alone, from the units' last runs
+pnr-table:
+	$(PYTHON) scripts/layout_report.py --table $(addprefix $(PNR_ROOT)/,$(PNR_UNITS))
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>"; exit 1; }
@@ -49,7 +68,7 @@ pnr-synth:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>"; exit 1; }
 	mkdir -p $(PNR_DIR)
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYNTH_DIR=$(PNR_DIR)/syn SYNTH_THREADS=$(PNR_CORES) \
+	$(MAKE) --no-print-directory $(PNR_SYNTH_GOAL) SYNTH_DIR=$(PNR_DIR)/syn SYNTH_THREADS=$(PNR_CORES) \
 	  SYNTH_STAGES=$(PNR_SYN)/stages || exit 1; \
 	echo "synthesis $$(( $$(date +%s) - start )) s" > $(PNR_TIMES)
 
@@ -78,7 +97,7 @@ pnr-eq:
 	mkdir -p $(PNR_EQ)/in
 	gatesyn ref --top $(UNIT) $(addprefix --lib ,$(EQ_LIBS)) \
 	  --findings $(PNR_EQ)/in/findings.txt \
-	  -o $(PNR_EQ)/in/ref.v rtl/fbk_pkg.sv -f rtl/common/common.f -f $(UNIT_F) \
+	  -o $(PNR_EQ)/in/ref.v $(PNR_SOURCES) \
 	  > $(PNR_EQ)/ref.log 2>&1 || { tail -n 20 $(PNR_EQ)/ref.log; exit 1; }
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v
 	cp -r $(PNR_SYN)/stages $(PNR_EQ)/in/stages
