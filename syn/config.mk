@@ -40,6 +40,9 @@ export PLACE_DENSITY    ?= 0.60
 # 18,000 tracks of overflow after 20 iterations, so the halo is 10 um.
 export MACRO_PLACE_HALO ?= 10 10
 
+# Macro pin edges midway between the routing tracks, see the script
+export POST_MACRO_PLACE_TCL = $(FBK_ROOT)/syn/macro_snap.tcl
+
 # Whole engine
 # The top holds about 295,000 cells and 332 macros. Its core is drawn larger
 # and less dense than a unit's, to leave channels between the macro columns,
