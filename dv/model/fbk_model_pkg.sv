@@ -551,7 +551,35 @@ package fbk_model_pkg;
     int  record_chan[$];
     wide_t record_noise[$];
     int  record_noise_count[$];
+    bit  slot;
+    bit  short_counted;
   endclass
+
+  // An input-stream cause, counted and raised two cycles after its beat
+  class fbk_stream_event;
+    longint      due;
+    longint      beat_cycle;
+    int          cause;
+    fbk_pri_info pri;
+  endclass
+
+  // What a register read returns: the value held in its first access cycle
+  typedef struct packed {
+    bit [IRQ_W-1:0] irq;
+    int             framing;
+    int             inact;
+    int             short_pri;
+    int             refused;
+    int             wlast;
+  } reg_view_t;
+
+  // Registers that a PRI start changes, as they were just before it
+  typedef struct packed {
+    bit [SEQ_W-1:0] seq;
+    bit             act_valid;
+    bit             act_slot;
+    regset_t        act_rs;
+  } start_regs_t;
 
   // The model cannot see when a computation ends or when a RETIRED slot drains. While SHADOW_READY
   // is enabled and clear, and every other enabled cause is known to be low, the testbench's sample
@@ -559,7 +587,7 @@ package fbk_model_pkg;
   // every STATUS read as the truth for those transitions (after checking that they are legal), and
   // CAUSE reads for the outcome of a computation, so tests must poll STATUS before relying on such
   // a transition. STATUS itself is predicted exactly, with the lags the interface gives after a PRI
-  // start and after READY. Values that depend on that timing, or on points the interface leaves open,
+  // start and after READY, and every other read returns what was held in its first access cycle. Values that depend on that timing, or on points the interface leaves open,
   // are returned with pred_valid low and checked here against every allowed value.
   // Overrun drops cannot be predicted either: the scoreboard reports them through drop_head_pri().
   // Noise publishes are tracked from reset through irq_o. While NOISE_READY is enabled and clear,
@@ -610,6 +638,7 @@ package fbk_model_pkg;
     bit [IRQ_W-1:0] irq_val;
     bit [IRQ_W-1:0] irq_unknown;
     bit [IRQ_W-1:0] irq_event;
+    bit [IRQ_W-1:0] irq_event_prev;
     bit [IRQ_W-1:0] irq_enable;
     bit        ready_irq_taken;
     bit        refuse_irq_taken;
@@ -624,6 +653,13 @@ package fbk_model_pkg;
     int        cnt_short;
     int        overrun_known;
     bit [SEQ_W-1:0] pri_seq;
+
+    // Input-stream events not yet due, the register view of this cycle and of the last, and the
+    // last cycle a table burst was counted
+    fbk_stream_event stream_events[$];
+    reg_view_t view_now;
+    reg_view_t view_prev;
+    longint    tbl_event_cycle;
 
     // Noise registers: published values, the words captured by a NOISE_LO read, and how
     // many records (in output order, dropped PRIs left out) have surely published
@@ -662,8 +698,17 @@ package fbk_model_pkg;
     longint    cycles;
     longint    start_cycles[$];
     bit [31:0] start_before[$];
+    start_regs_t start_regs[$];
     longint    ready_cycle[2];
     longint    swap_done_at;
+
+    // Retired slots: the swap cycle, PRIs accepted while ACTIVE, when the last of them closed, and the
+    // FREE of a slot retired with none of them (due cycle, and the cycle it was set)
+    longint    retire_cycle[2];
+    int        slot_pris[2];
+    longint    slot_last_close[2];
+    longint    free_due[2];
+    longint    free_event[2];
 
     // A PRI start that may meet READY. A slot is READY from the edge before irq_o first shows it, and
     // a TUSER beat on that edge already swaps, but the model only learns that edge from irq_o one cycle
@@ -683,8 +728,7 @@ package fbk_model_pkg;
     regset_t   held_pend_rs;
     slot_state_e held_slot_state[2];
     bit [SEQ_W-1:0] held_pri_seq;
-    int        held_cnt_inact;
-    bit        held_drop_inactive;
+    int        held_slot_pris[2];
 
     function new();
       for (int s = 0; s < 2; s++) begin
@@ -727,6 +771,7 @@ package fbk_model_pkg;
       irq_val = '0;
       irq_unknown = '0;
       irq_event = '0;
+      irq_event_prev = '0;
       irq_enable = '0;
       ready_irq_taken = 1'b0;
       refuse_irq_taken = 1'b0;
@@ -742,6 +787,10 @@ package fbk_model_pkg;
       cnt_short = 0;
       overrun_known = 0;
       pri_seq = '0;
+      stream_events.delete();
+      view_now = '0;
+      view_prev = '0;
+      tbl_event_cycle = -10;
       for (int c = 0; c < NUM_CH; c++) begin
         noise_sum[c] = 0;
         noise_count[c] = 0;
@@ -764,7 +813,13 @@ package fbk_model_pkg;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
       start_cycles.delete();
       start_before.delete();
+      start_regs.delete();
       ready_cycle = '{-1, -1};
+      retire_cycle = '{-10, -10};
+      slot_pris = '{0, 0};
+      slot_last_close = '{-10, -10};
+      free_due = '{-1, -1};
+      free_event = '{-10, -10};
       swap_done_at = -1;
       held = 1'b0;
     endfunction
@@ -772,7 +827,69 @@ package fbk_model_pkg;
     // Called once per clock cycle, before that cycle's port events
     function void cycle_start();
       cycles++;
+      irq_event_prev = irq_event;
       irq_event = '0;
+      view_prev = view_now;
+      view_now = current_view();
+    endfunction
+
+    function reg_view_t current_view();
+      reg_view_t v;
+      v.irq = irq_val;
+      v.framing = cnt_framing;
+      v.inact = cnt_inact;
+      v.short_pri = cnt_short;
+      v.refused = refused_hi;
+      v.wlast = wlast_hi;
+      return v;
+    endfunction
+
+    // Queue an input-stream cause for edge t + 2 of its beat. A TUSER beat that closes a short PRI
+    // and is itself a one-beat short PRI counts the second one an edge later.
+    function void stream_event(int cause, longint at, fbk_pri_info pri = null);
+      fbk_stream_event e;
+      e = new();
+      e.due = at + 2;
+      e.beat_cycle = at;
+      e.cause = cause;
+      e.pri = pri;
+      if (cause == IRQ_SHORT_PRI)
+        foreach (stream_events[i])
+          if (stream_events[i].cause == IRQ_SHORT_PRI && stream_events[i].beat_cycle == at) e.due = at + 3;
+      stream_events.push_back(e);
+    endfunction
+
+    // Events of this cycle that were decided earlier. Called before any port event of the cycle, so
+    // that they win over a W1C clear completing in the same cycle.
+    function void due_events();
+      fbk_stream_event keep[$];
+      foreach (stream_events[i]) begin
+        fbk_stream_event e;
+        e = stream_events[i];
+        if (e.due > cycles) begin
+          keep.push_back(e);
+          continue;
+        end
+        case (e.cause)
+          IRQ_FRAMING: cnt_framing++;
+          IRQ_DROP_INACTIVE: cnt_inact++;
+          default: begin
+            if (e.pri.dropped) continue;
+            cnt_short++;
+            e.pri.short_counted = 1'b1;
+          end
+        endcase
+        raise(e.cause);
+      end
+      stream_events = keep;
+      for (int s = 0; s < 2; s++)
+        if (free_due[s] >= 0 && cycles >= free_due[s]) begin
+          free_due[s] = -1;
+          if (slot_state[s] == SLOT_RETIRED) begin
+            slot_to_free(s);
+            free_event[s] = cycles;
+          end
+        end
     endfunction
 
     // An interrupt cause set by an event of this cycle, which wins over a clear of the same cycle
@@ -851,7 +968,8 @@ package fbk_model_pkg;
     endfunction
 
     // Publish the estimates of records that have surely left egress. A record published
-    // around a NOISE_READY clear leaves that bit open until the next IRQ_STATUS read.
+    // around a NOISE_READY clear leaves that bit open until the next IRQ_STATUS read. Without the
+    // publish cycle the bit is taken as held since before the read that learns it.
     function void noise_update();
       longint popped, base;
       int ended, ordinal;
@@ -874,8 +992,13 @@ package fbk_model_pkg;
           if (ordinal >= noise_applied && ordinal < ended) begin
             noise_sum[pris[i].record_chan[r]] = pris[i].record_noise[r];
             noise_count[pris[i].record_chan[r]] = pris[i].record_noise_count[r];
-            if (ordinal < noise_clear_upto) irq_unknown[IRQ_NOISE_READY] = 1'b1;
-            else irq_val[IRQ_NOISE_READY] = 1'b1;
+            if (ordinal < noise_clear_upto) begin
+              irq_unknown[IRQ_NOISE_READY] = 1'b1;
+            end else begin
+              irq_val[IRQ_NOISE_READY] = 1'b1;
+              view_now.irq[IRQ_NOISE_READY] = 1'b1;
+              view_prev.irq[IRQ_NOISE_READY] = 1'b1;
+            end
           end
           ordinal++;
         end
@@ -1060,10 +1183,12 @@ package fbk_model_pkg;
           noise_tracked = 1'b0;
           overrun_known++;
           irq_unknown[IRQ_DROP_OVERRUN] = 1'b1;
-          if (pris[i].short_pri) begin
+          if (pris[i].short_counted) begin
             cnt_short--;
-            irq_unknown[IRQ_SHORT_PRI] = 1'b1;
+            view_now.short_pri--;
+            view_prev.short_pri--;
           end
+          if (pris[i].short_pri) irq_unknown[IRQ_SHORT_PRI] = 1'b1;
           return removed;
         end
         base += pris[i].beats;
@@ -1302,10 +1427,13 @@ package fbk_model_pkg;
       while (start_cycles.size() != 0 && start_cycles[0] < cycles - 2) begin
         void'(start_cycles.pop_front());
         void'(start_before.pop_front());
+        void'(start_regs.pop_front());
       end
       v = (start_cycles.size() != 0) ? start_before[0] : status_value();
-      for (int s = 0; s < 2; s++)
+      for (int s = 0; s < 2; s++) begin
         if (ready_cycle[s] >= cycles && status_slot(v, s) == SLOT_READY) v = with_slot(v, s, SLOT_COMPUTING);
+        if (free_event[s] >= cycles - 1 && status_slot(v, s) == SLOT_FREE) v = with_slot(v, s, SLOT_RETIRED);
+      end
       return v;
     endfunction
 
@@ -1345,6 +1473,16 @@ package fbk_model_pkg;
           end
           SLOT_RETIRED: begin
             if (seen == SLOT_FREE) begin
+              // FREE comes at edge t + 2 of the swap at the earliest, and only after the frames of
+              // every PRI the slot ran have left egress, which is after each PRI's last beat
+              if (cycles < retire_cycle[s] + 4)
+                $error("model: slot %0d FREE in a read completing %0d cycles after the swap in cycle %0d",
+                       s, cycles - retire_cycle[s], retire_cycle[s]);
+              if (pri_open && pri_accepted && pri_slot == s)
+                $error("model: slot %0d FREE while one of its PRIs is still open", s);
+              else if (slot_last_close[s] > cycles - 4)
+                $error("model: slot %0d FREE in cycle %0d, too soon after its last PRI closed in cycle %0d",
+                       s, cycles, slot_last_close[s]);
               slot_to_free(s);
               adopt_in_starts(s, SLOT_RETIRED, SLOT_FREE);
             end else if (seen != SLOT_RETIRED) $error("model: slot %0d RETIRED seen as %0d", s, seen);
@@ -1376,6 +1514,10 @@ package fbk_model_pkg;
     function void irq_sample(bit irq);
       held_decide(irq);
       irq_checks(irq);
+
+      // Bits learnt from irq_o were set at the last edge, so they are held in this cycle
+      view_now.irq = irq_val;
+      due_events();
       if (swap_done_at >= 0 && cycles >= swap_done_at) begin
         raise(IRQ_SWAP_DONE);
         swap_done_at = -1;
@@ -1428,24 +1570,18 @@ package fbk_model_pkg;
       held_pend_rs = pend_rs;
       held_slot_state = slot_state;
       held_pri_seq = pri_seq;
-      held_cnt_inact = cnt_inact;
-      held_drop_inactive = irq_val[IRQ_DROP_INACTIVE];
+      held_slot_pris = slot_pris;
     endfunction
 
-    // irq_o of the cycle after a held start tells whether READY came on the start's edge. With
-    // DROP_INACTIVE enabled and raised by the start as taken, irq_o cannot tell, and the start stands.
+    // irq_o of the cycle after a held start tells whether READY came on the start's edge. A
+    // DROP_INACTIVE of the start as taken is still queued then, so irq_o cannot show it.
     function void held_decide(bit irq);
-      bit [IRQ_W-1:0] keep;
-      bit raised_drop;
+      fbk_stream_event keep[$];
       bit watching;
       int s;
       if (!held) return;
       held = 1'b0;
-      raised_drop = cnt_inact != held_cnt_inact;
-      keep = irq_val;
-      irq_val[IRQ_DROP_INACTIVE] = held_drop_inactive;
-      watching = ready_watch(s) && s == held_pend_slot && !(raised_drop && irq_enable[IRQ_DROP_INACTIVE]);
-      irq_val = keep;
+      watching = ready_watch(s) && s == held_pend_slot;
       if (!(irq && watching)) begin
         if (held_tlast) pri_close(held_cycle);
         return;
@@ -1464,10 +1600,14 @@ package fbk_model_pkg;
       pend_rs = held_pend_rs;
       slot_state = held_slot_state;
       pri_seq = held_pri_seq;
-      cnt_inact = held_cnt_inact;
-      irq_val[IRQ_DROP_INACTIVE] = held_drop_inactive;
+      slot_pris = held_slot_pris;
+      foreach (stream_events[i])
+        if (!(stream_events[i].cause == IRQ_DROP_INACTIVE && stream_events[i].beat_cycle == held_cycle))
+          keep.push_back(stream_events[i]);
+      stream_events = keep;
       void'(start_cycles.pop_back());
       void'(start_before.pop_back());
+      void'(start_regs.pop_back());
       computation_ended(s, SLOT_READY);
       ready_cycle[s] = cycles;
       pri_begin(held_cycle);
@@ -1508,6 +1648,46 @@ package fbk_model_pkg;
       return 1'b1;
     endfunction
 
+    static function bit [31:0] start_reg(bit [11:0] addr, start_regs_t r, wavecfg_t wc);
+      bit [31:0] v;
+      v = '0;
+      case (addr)
+        REG_ACT_M: v[11:0] = r.act_rs.m;
+        REG_ACT_NREC: v[12:0] = r.act_rs.n_rec;
+        REG_ACT_MODE: v[1:0] = {r.act_rs.zmf, r.act_rs.real_mode};
+        REG_ACT_CHMASK: v[7:0] = r.act_rs.ch_mask;
+        REG_ACT_WAVE: begin
+          if (r.act_valid) begin
+            v[3:0] = wc.nfft_log2;
+            v[5:4] = wc.u_log2;
+            v[20:6] = wc.l_u;
+          end
+        end
+        default: v[15:0] = r.seq;
+      endcase
+      return v;
+    endfunction
+
+    // PRI_SEQ and the active set after a PRI start. The interface times the start in STATUS only, so a
+    // read that STATUS would show from before a start may return either side of it.
+    function bit start_read(bit [11:0] addr, bit [31:0] rdata, output bit [31:0] v);
+      start_regs_t now;
+      bit found;
+      now.seq = pri_seq;
+      now.act_valid = act_valid;
+      now.act_slot = act_slot;
+      now.act_rs = act_rs;
+      v = start_reg(addr, now, slot_cfg[act_slot]);
+      void'(status_visible());
+      if (start_regs.size() == 0) return 1'b1;
+      found = rdata == v;
+      foreach (start_regs[i])
+        if (rdata == start_reg(addr, start_regs[i], slot_cfg[start_regs[i].act_slot])) found = 1'b1;
+      if (!found) $error("model: read %03h returned %08h, expected %08h or a value from before the PRI start in cycle %0d",
+                         addr, rdata, v, start_cycles[0]);
+      return 1'b0;
+    endfunction
+
     // Register read value; valid is cleared where timing decides it
     function void reg_read(bit [11:0] addr, bit [31:0] rdata, output bit [31:0] v, output bit valid);
       int unconfirmed, unconfirmed_short, rec_lo, rec_hi, sat_lo, sat_hi;
@@ -1524,30 +1704,32 @@ package fbk_model_pkg;
         REG_CMD: v = '0;
         REG_STATUS: valid = status_read(rdata, v);
         REG_IRQ_STATUS: begin
-          bit [IRQ_W-1:0] fresh;
-          bit noise_bit;
+          bit [IRQ_W-1:0] held_irq;
+          bit [IRQ_W-1:0] later;
           mask = irq_timing_mask();
+          if (noise_tracked) mask[IRQ_NOISE_READY] = 1'b0;
 
-          // While tracked, NOISE_READY is known except in the cycle irq_o first shows a publish, as the
-          // interface does not say which cycle an IRQ_STATUS read samples
-          fresh = '0;
-          noise_bit = irq_val[IRQ_NOISE_READY];
-          if (noise_tracked) begin
-            fresh[IRQ_NOISE_READY] = noise_seen_any && noise_last_publish == cycles - 1;
-            mask[IRQ_NOISE_READY] = fresh[IRQ_NOISE_READY];
+          // The interface leaves open when a table burst counts against its B response
+          if (tbl_event_cycle >= cycles - 1) begin
+            mask[IRQ_REFUSED_WRITE] = 1'b1;
+            mask[IRQ_WLAST] = 1'b1;
           end
-          v[IRQ_W-1:0] = irq_val;
+          held_irq = view_prev.irq;
+          v[IRQ_W-1:0] = held_irq;
           if (mask != 0) begin
             valid = 1'b0;
-            if ((irq_val & ~rdata[IRQ_W-1:0] & ~irq_unknown & ~fresh) != 0)
-              $error("model: IRQ_STATUS bits %b cleared without a write", irq_val & ~rdata[IRQ_W-1:0]);
-            if (((rdata[IRQ_W-1:0] ^ irq_val) & ~mask) != 0)
-              $error("model: IRQ_STATUS %h, expected %h outside bits %b", rdata[IRQ_W-1:0], irq_val, mask);
-            if (mask[IRQ_SHADOW_READY] && rdata[IRQ_SHADOW_READY] && !irq_val[IRQ_SHADOW_READY]) ready_irq_taken = 1'b1;
-            if (mask[IRQ_COMMIT_REFUSE] && rdata[IRQ_COMMIT_REFUSE] && !irq_val[IRQ_COMMIT_REFUSE]) refuse_irq_taken = 1'b1;
-            irq_val = (irq_val & ~mask) | (rdata[IRQ_W-1:0] & mask);
+            if ((held_irq & ~rdata[IRQ_W-1:0] & ~irq_unknown) != 0)
+              $error("model: IRQ_STATUS bits %b cleared without a write", held_irq & ~rdata[IRQ_W-1:0]);
+            if (((rdata[IRQ_W-1:0] ^ held_irq) & ~mask) != 0)
+              $error("model: IRQ_STATUS %h, expected %h outside bits %b", rdata[IRQ_W-1:0], held_irq, mask);
+            if (mask[IRQ_SHADOW_READY] && rdata[IRQ_SHADOW_READY] && !held_irq[IRQ_SHADOW_READY]) ready_irq_taken = 1'b1;
+            if (mask[IRQ_COMMIT_REFUSE] && rdata[IRQ_COMMIT_REFUSE] && !held_irq[IRQ_COMMIT_REFUSE]) refuse_irq_taken = 1'b1;
+
+            // Adopt the open bits, keeping what was set after the read's first access cycle
+            later = irq_event_prev | irq_event;
+            irq_val = (irq_val & ~mask) | ((rdata[IRQ_W-1:0] | later) & mask);
+            view_now.irq = (view_now.irq & ~mask) | ((rdata[IRQ_W-1:0] | irq_event_prev) & mask);
             irq_unknown = '0;
-            if (noise_tracked) irq_val[IRQ_NOISE_READY] = noise_bit;
           end
         end
         REG_IRQ_ENABLE: v[IRQ_W-1:0] = irq_enable;
@@ -1574,17 +1756,8 @@ package fbk_model_pkg;
         REG_SH_NFFT: v[3:0] = sh_nfft;
         REG_SH_U: v[1:0] = sh_u;
         REG_SH_LU: v[14:0] = sh_lu;
-        REG_ACT_M: v[11:0] = act_rs.m;
-        REG_ACT_NREC: v[12:0] = act_rs.n_rec;
-        REG_ACT_MODE: v[1:0] = {act_rs.zmf, act_rs.real_mode};
-        REG_ACT_CHMASK: v[7:0] = act_rs.ch_mask;
-        REG_ACT_WAVE: begin
-          if (act_valid) begin
-            v[3:0] = slot_cfg[act_slot].nfft_log2;
-            v[5:4] = slot_cfg[act_slot].u_log2;
-            v[20:6] = slot_cfg[act_slot].l_u;
-          end
-        end
+        REG_ACT_M, REG_ACT_NREC, REG_ACT_MODE, REG_ACT_CHMASK, REG_ACT_WAVE, REG_PRI_SEQ:
+          valid = start_read(addr, rdata, v);
         REG_SLOT0_EU_LO, REG_SLOT0_EU_HI, REG_SLOT0_G, REG_SLOT1_EU_LO, REG_SLOT1_EU_HI, REG_SLOT1_G: begin
           int s;
           s = addr[4];
@@ -1610,8 +1783,8 @@ package fbk_model_pkg;
               void'(check_range("CNT_OVERRUN", overrun_known, overrun_known + unconfirmed, rdata));
             end
             REG_CNT_SHORT: begin
-              v = clamp16(cnt_short);
-              void'(check_range("CNT_SHORT", cnt_short - unconfirmed_short, cnt_short, rdata));
+              v = clamp16(view_prev.short_pri);
+              void'(check_range("CNT_SHORT", view_prev.short_pri - unconfirmed_short, view_prev.short_pri, rdata));
             end
             REG_CNT_SAT: begin
               v = clamp16(sat_hi);
@@ -1625,29 +1798,22 @@ package fbk_model_pkg;
           if (unconfirmed == 0 && addr == REG_CNT_OVERRUN) valid = 1'b1;
           if (unconfirmed_short == 0 && addr == REG_CNT_SHORT) valid = 1'b1;
         end
-        REG_CNT_INACT: v = clamp16(cnt_inact);
-        REG_CNT_FRAMING: v = clamp16(cnt_framing);
+        REG_CNT_INACT: v = clamp16(view_prev.inact);
+        REG_CNT_FRAMING: v = clamp16(view_prev.framing);
         REG_CNT_REFUSED: begin
-          v = clamp16(refused_hi);
-          if (refused_lo != refused_hi) begin
+          v = clamp16(view_prev.refused);
+          if (tbl_event_cycle >= cycles - 1) begin
             valid = 1'b0;
-            if (check_range("CNT_REFUSED", refused_lo, refused_hi, rdata)) begin
-              refused_lo = rdata;
-              refused_hi = rdata;
-            end
+            void'(check_range("CNT_REFUSED", view_prev.refused, refused_hi, rdata));
           end
         end
         REG_CNT_WLAST: begin
-          v = clamp16(wlast_hi);
-          if (wlast_lo != wlast_hi) begin
+          v = clamp16(view_prev.wlast);
+          if (tbl_event_cycle >= cycles - 1) begin
             valid = 1'b0;
-            if (check_range("CNT_WLAST", wlast_lo, wlast_hi, rdata)) begin
-              wlast_lo = rdata;
-              wlast_hi = rdata;
-            end
+            void'(check_range("CNT_WLAST", view_prev.wlast, wlast_hi, rdata));
           end
         end
-        REG_PRI_SEQ: v[15:0] = pri_seq;
         default: v = '0;
       endcase
     endfunction
@@ -1678,6 +1844,7 @@ package fbk_model_pkg;
                             bit [31:0] rdata, output bit [31:0] pred_rdata, output bit pred_valid);
       pred_rdata = '0;
       pred_valid = 1'b0;
+      due_events();
 
       // reads
       if (!write) begin
@@ -1735,6 +1902,7 @@ package fbk_model_pkg;
                                  bit [63:0] wdata[$], bit [7:0] wstrb[$], bit wlast[$]);
       int s, sel, off, table_bytes, beats, entry_bytes, start, stop, written;
       bit refuse, strobe_bad, wlast_bad;
+      due_events();
       s = shadow_slot();
       sel = awaddr[TBL_SEL_BIT];
       off = awaddr[15:0];
@@ -1752,6 +1920,7 @@ package fbk_model_pkg;
         refused_lo++;
         refused_hi++;
         raise(IRQ_REFUSED_WRITE);
+        tbl_event_cycle = cycles;
         if (wlast_bad) begin
           wlast_lo++;
           wlast_hi++;
@@ -1788,6 +1957,7 @@ package fbk_model_pkg;
         refused_lo++;
         refused_hi++;
         raise(IRQ_REFUSED_WRITE);
+        tbl_event_cycle = cycles;
         gain_len[s] = 0;
         rep_len[s] = 0;
         return 2'b10;
@@ -1796,6 +1966,7 @@ package fbk_model_pkg;
         refused_lo++;
         refused_hi++;
         raise(IRQ_REFUSED_WRITE);
+        tbl_event_cycle = cycles;
         return 2'b10;
       end
 
@@ -1823,10 +1994,9 @@ package fbk_model_pkg;
       info.seq = pri_cur_seq;
       info.close_cycle = at;
       info.short_pri = kept < nrec;
-      if (info.short_pri) begin
-        cnt_short++;
-        raise(IRQ_SHORT_PRI);
-      end
+      info.slot = pri_slot;
+      slot_last_close[pri_slot] = at;
+      if (info.short_pri) stream_event(IRQ_SHORT_PRI, at, info);
       info.beats = 0;
       info.records = 0;
       info.sat_emitted = 0;
@@ -1864,8 +2034,14 @@ package fbk_model_pkg;
     endfunction
 
     function void pri_begin(longint at);
+      start_regs_t prior;
+      prior.seq = pri_seq;
+      prior.act_valid = act_valid;
+      prior.act_slot = act_slot;
+      prior.act_rs = act_rs;
       start_cycles.push_back(at);
       start_before.push_back(status_value());
+      start_regs.push_back(prior);
 
       // pending swap, before acceptance
       if (pend_valid) begin
@@ -1874,7 +2050,12 @@ package fbk_model_pkg;
           pend_valid = 1'b0;
           swap_done_at = at + 1;
         end else if (slot_state[pend_slot] == SLOT_READY) begin
-          if (act_valid) slot_state[act_slot] = SLOT_RETIRED;
+          if (act_valid) begin
+            slot_state[act_slot] = SLOT_RETIRED;
+            retire_cycle[act_slot] = at;
+            free_due[act_slot] = (slot_pris[act_slot] == 0) ? at + 2 : -1;
+          end
+          slot_pris[pend_slot] = 0;
           slot_state[pend_slot] = SLOT_ACTIVE;
           act_slot = pend_slot;
           act_valid = 1'b1;
@@ -1889,10 +2070,8 @@ package fbk_model_pkg;
       pri_open = 1'b1;
       pri_beats = 0;
       pri_accepted = act_valid;
-      if (!act_valid) begin
-        cnt_inact++;
-        raise(IRQ_DROP_INACTIVE);
-      end
+      if (act_valid) slot_pris[act_slot]++;
+      else stream_event(IRQ_DROP_INACTIVE, at);
       pri_rs = act_rs;
       pri_slot = act_slot;
       for (int c = 0; c < NUM_CH; c++) pri_samples[c].delete();
@@ -1912,17 +2091,16 @@ package fbk_model_pkg;
 
     function void axis_beat(bit [255:0] tdata, bit tuser, bit tlast);
       if (held && cycles > held_cycle) held_decide(1'b0);
+      due_events();
       if (tuser) begin
         if (pri_open) begin
-          cnt_framing++;
-          raise(IRQ_FRAMING);
+          stream_event(IRQ_FRAMING, cycles);
           pri_close(cycles);
         end
         if (start_may_meet_ready()) hold_start(tdata);
         pri_begin(cycles);
       end else if (!pri_open) begin
-        cnt_framing++;
-        raise(IRQ_FRAMING);
+        stream_event(IRQ_FRAMING, cycles);
         return;
       end
 
