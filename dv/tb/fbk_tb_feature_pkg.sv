@@ -1245,58 +1245,71 @@ package fbk_tb_feature_pkg;
       write(REG_IRQ_ENABLE, 0);
     endtask
 
-    // Stray beat and IRQ_STATUS clear in one clock cycle: the event must win. The clear takes effect in
-    // the second access cycle, after the wait state, so the beat goes in there.
-    task same_cycle_framing();
+    // Stray beat placed so that FRAMING is set at a given edge against an IRQ_STATUS clear. The clear
+    // takes effect at the edge that ends its second access cycle (edge c), and a stray beat in cycle t
+    // sets FRAMING at edge t + 2. With the beat in the clear's setup cycle (lead 2) both meet at edge c
+    // and the event must win, while a beat a cycle earlier (lead 3) is cleared.
+    task framing_at_clear(int unsigned lead);
       bit [31:0] data;
       bit [31:0] count;
       bit [31:0] count_after;
       bit        ready;
+      bit        expect_set;
       int unsigned waited;
+      expect_set = lead <= 2;
       read(REG_CNT_FRAMING, count);
       while (env.apb_drv.requests.size() != 0 || !env.in_drv.idle_now()) wait_cycles(1);
       wait_cycles(4);
+
+      // stray beat, lead - 2 cycles before the clear's setup cycle
       @(posedge env.sys.clk_i);
       #0.1;
+      env.in_vif.tdata = {8{32'h0001_0001}};
+      env.in_vif.tuser = 1'b0;
+      env.in_vif.tlast = 1'b0;
+      env.in_vif.tvalid = 1'b1;
+      repeat (lead - 2) begin
+        @(posedge env.sys.clk_i);
+        #0.1;
+        env.in_drv.idle();
+      end
+
+      // setup and first access cycle of the clear
       env.apb_vif.psel = 1'b1;
       env.apb_vif.penable = 1'b0;
       env.apb_vif.pwrite = 1'b1;
       env.apb_vif.paddr = REG_IRQ_STATUS;
       env.apb_vif.pwdata = 32'd1 << IRQ_FRAMING;
       env.apb_vif.pstrb = 4'hF;
+      @(negedge env.sys.clk_i);
+      check(env.in_vif.tready === 1'b1, "stray beat taken");
       @(posedge env.sys.clk_i);
       #0.1;
+      env.in_drv.idle();
       env.apb_vif.penable = 1'b1;
       @(negedge env.sys.clk_i);
       check(env.apb_vif.pready === 1'b0, "PREADY low in the first access cycle of the clear");
       ready = env.apb_vif.pready === 1'b1;
       @(posedge env.sys.clk_i);
       #0.1;
-      if (!ready) begin
-        env.in_vif.tdata = {8{32'h0001_0001}};
-        env.in_vif.tuser = 1'b0;
-        env.in_vif.tlast = 1'b0;
-        env.in_vif.tvalid = 1'b1;
-        @(negedge env.sys.clk_i);
-        check(env.apb_vif.pready === 1'b1 && env.in_vif.tready === 1'b1, "clear and stray beat in one cycle");
-        ready = env.apb_vif.pready === 1'b1;
-        @(posedge env.sys.clk_i);
-        #0.1;
-        env.in_drv.idle();
-      end
 
       // End the access only with PREADY, as APB requires, should the wait state differ
       waited = 0;
       while (!ready && waited < 16) begin
         @(negedge env.sys.clk_i);
         ready = env.apb_vif.pready === 1'b1;
+        if (waited == 0) check(ready, "clear completes in its second access cycle");
         @(posedge env.sys.clk_i);
         #0.1;
         waited++;
       end
       env.apb_drv.idle();
       read(REG_IRQ_STATUS, data);
-      check(data[IRQ_FRAMING], $sformatf("FRAMING event in the cycle of its clear wins, IRQ_STATUS %03h", data));
+      if (expect_set)
+        check(data[IRQ_FRAMING], $sformatf("FRAMING set at the edge of its clear wins, IRQ_STATUS %03h", data));
+      else
+        check(!data[IRQ_FRAMING], $sformatf("FRAMING set an edge before its clear is cleared, IRQ_STATUS %03h",
+                                            data));
       read(REG_CNT_FRAMING, count_after);
       check(count_after == count + 1, "stray beat counted");
     endtask
@@ -1399,7 +1412,8 @@ package fbk_tb_feature_pkg;
       send_pri(stim.make_pri(1, 0, 0, 0));
       wait_input_done();
       wait_cycles(4);
-      same_cycle_framing();
+      framing_at_clear(2);
+      framing_at_clear(3);
     endtask
   endclass
 
