@@ -27,24 +27,45 @@ start that could meet READY without the swap and keeps the state from before
 it. When ``irq_o`` rises in the next cycle it takes the start again, this time
 with the swap, and a PRI of one beat is closed only once its start is
 decided. swap_traffic and swap_window run this way, with SHADOW_READY as
-their only enabled cause. When DROP_INACTIVE is enabled and the start would
-raise it, ``irq_o`` cannot tell the two causes apart, and the start stands
-without the swap. A CMD or IRQ_ENABLE write in the cycle of a start that
+their only enabled cause. A DROP_INACTIVE of the start as first taken is
+raised only two cycles after its beat, so ``irq_o`` in the next cycle is not
+affected by it. A CMD or IRQ_ENABLE write in the cycle of a start that
 turns out to swap is reported as an error, because the model cannot order
 the two.
 
-Without that view of ``irq_o`` the model takes each STATUS read as the truth
-for both transitions, after checking that the transition is legal, so tests
-poll STATUS before they rely on one. Every STATUS read is checked exactly
-against the lags of the same section. A read shows a PRI start when it
-completes in the third cycle after the TUSER beat or later, and a READY slot
-when it completes in the cycle after ``irq_o`` first shows it or later. For
-this the model keeps the STATUS value from before each PRI start of the last
-three cycles. A read that shows a slot READY while the model still has it
-COMPUTING saw a state that held two cycles earlier, so a PRI start since then
-would already have taken the slot, and the model reports that as an error.
-SWAP_DONE is set one cycle later than the other events of a PRI start, so
-IRQ_STATUS and ``irq_o`` show it from the second cycle after the TUSER beat.
+Register reads are predicted with the timing of *Flameback-DPC interface*.
+A read returns the value held in its first access cycle, so a read that
+completes in cycle c sees the events of cycle c − 2 and earlier. The model
+keeps the interrupt bits and the counters as they stood at the start of the
+last two cycles for this. An event sets its bit at the end of its own cycle,
+and a W1C clear that completes in that cycle loses to it. The four input
+stream causes (DROP_OVERRUN, DROP_INACTIVE, FRAMING and SHORT_PRI) are queued
+when their beat is seen and are counted and raised two cycles later, or three
+for the second SHORT_PRI of a TUSER beat that is itself a one-beat short PRI.
+A read of IRQ_STATUS, CNT_FRAMING or CNT_INACT in those cycles is checked
+exactly. The interface does not say when a table burst counts against its B
+response, so a read that completes in the cycle of a refused burst's B
+response or the cycle after accepts the count with or without it.
+
+STATUS shows a PRI start when the read completes in the third cycle after the
+TUSER beat or later, and a READY slot when it completes in the cycle after
+``irq_o`` first shows it or later. For this the model keeps the STATUS value
+from before each PRI start of the last three cycles. PRI_SEQ and the ACT
+registers are not timed by the interface, so in the same window a read may
+return the value from before or after the start. The slot that a swap retires
+turns FREE two cycles after the TUSER beat when none of the PRIs it ran can
+still be in flight, which the model only knows when it has accepted none on
+that slot. A read that completes in the third cycle after the beat then shows
+RETIRED and one in the fourth shows FREE. Otherwise the moment is not visible
+at the ports, and the model takes each STATUS read as the truth for that
+transition and for the end of a computation without ``irq_o``, so tests poll
+STATUS before they rely on one. A FREE is accepted only from the fourth cycle
+after the swap, and not before the fourth cycle after the last PRI of the slot
+closed. A read that shows a slot READY while the model still has it COMPUTING
+saw a state that held two cycles earlier, so a PRI start since then would
+already have taken the slot, and the model reports that as an error.
+SWAP_DONE is set one cycle after the TUSER beat, so IRQ_STATUS and ``irq_o``
+show it from the second cycle after the beat.
 
 The publish of a noise estimate is timed the same way. An interrupt event
 sets its bit at the end of its cycle, so ``irq_o`` shows a publish in the
@@ -127,7 +148,9 @@ fill_edge           Commit checks at the exact edges of the fill conditions
 counter_saturation  A counter stops at 65,535
 gain_table          Blind-range gain, GAIN_LEN, a gain table with a hole
 noise_est           Noise registers, gates, capture rule, NOISE_READY
-irq_causes          Every interrupt cause, W1C and the enable mask
+irq_causes          Every interrupt cause, W1C and the enable mask, and a
+                    FRAMING event set at the edge of its clear (it wins) and
+                    one edge before it (it is cleared)
 reset_traffic       Reset in mid-traffic, access in the first cycle after it
 reset_ports         Reset of the block alone in mid-traffic with a transfer
                     held through it on every port, and the leftover W beats
@@ -280,9 +303,6 @@ change to the seed table, the Newton steps or the rounding of
 we did not expect the nine chained Newton products and the test's products
 over some 57 cycles to close in reasonable time. The line that adds the
 round-up stays in the design and stays uncovered.
-
-Runs listed as known failures (noise_race, reset_ports and swap_traffic) are
-counted in the figures.
 
 Formal proofs
 -------------
