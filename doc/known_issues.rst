@@ -9,7 +9,13 @@ failing.
 Failing tests
 -------------
 
-No run is listed in ``dv/tests/known_failures.txt`` at present.
+tb.swap_traffic.2 fails three checks of the test itself, not of the
+model. Its register commit under traffic halves M of the random second set,
+and with seed 2 that set (N_fft 1,024, U 4, L_u 1,693, N_rec 851, M 382) then
+fails the MF fill check, since 851 + 423 > 1,024 + 191. The engine refuses the
+commit with FILL as the model predicts, and the test's later ACT_M and
+ACT_CHMASK checks fail with it. The test should pick M so that the set stays
+legal.
 
 Targets and limits
 ------------------
