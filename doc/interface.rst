@@ -253,13 +253,20 @@ example, with ``irq_o`` first high in cycle 1,000, a TUSER beat in cycle 998
 uses the old slot and one in cycle 999 the new slot.
 
 A PRI start with its TUSER beat in cycle t changes STATUS (ACTIVE_SLOT, both
-slot states and PENDING) at edge t + 1, and SWAP_DONE shows in
+slot states and PENDING), PRI_SEQ and the ACT_* registers at edge t + 1, and SWAP_DONE shows in
 IRQ_STATUS and ``irq_o`` from cycle t + 2. A STATUS read returns the state
 that held during its first access cycle, so a read whose PREADY is high in
 cycle t + 3 or later shows the start, and one that completes in cycle t + 2 or
 earlier shows the state from before it. In the same way a read that completes
 in cycle R shows the slot still COMPUTING, and one that completes in cycle
 R + 1 or later shows it READY.
+
+A table burst that ends in cycle w with a refused response or a WLAST out of
+step (its last W beat, or the beat that breaks the step) sets REFUSED_WRITE or
+WLAST and counts at edge w + 1, which is no later than the edge of its B
+handshake. A write of SH_NFFT, SH_U or SH_LU is refused when the shadow slot is
+not FREE in its first access cycle, and then sets REFUSED_WRITE and counts at
+the edge that completes the access.
 
 The slot that a swap retires is RETIRED from edge t + 1. It turns FREE at the
 edge after the first cycle that finds it RETIRED with no record in flight. If

@@ -387,6 +387,7 @@ package fbk_tb_feature_pkg;
       fbk_replica  rep_c;
       int unsigned seq_s;
       int          swap_ab;
+      int unsigned m_old;
       int          swap_sc;
       bit          err;
       bit [31:0]   status;
@@ -453,7 +454,12 @@ package fbk_tb_feature_pkg;
       check(data[3:0] == 10 && data[5:4] == 2, $sformatf("ACT_WAVE %08h after the swap", data));
 
       info("swap_traffic: register commit under traffic takes effect at the next PRI start");
-      cfg_b.m = cfg_b.m / 2;
+      m_old = cfg_b.m;
+      cfg_b.m = m_old / 2;
+      // Where half of M breaks the fill rule, take the smallest legal M below the old one
+      for (int m = 0; m < m_old && !cfg_b.legal(); m++) cfg_b.m = m;
+      check(cfg_b.legal() && cfg_b.m != m_old, $sformatf("register commit with M %0d, was %0d: %s", cfg_b.m, m_old,
+                                                         cfg_b.sprint()));
       cfg_b.ch_mask = 8'h3C;
       cfg_b.gate_start = $urandom_range(200);
       cfg_b.gate_len = $urandom_range(2000);
