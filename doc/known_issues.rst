@@ -71,12 +71,18 @@ Targets and limits
        which the latency side of the budget does not cover (*Flameback-DPC
        specification*, section Limits checked at COMMIT). This needs PRIs
        that come faster than PRI_CYCLES, or a stream that resumes within the
-       frame after a commit made while no PRIs arrived, and no latency
-       figure has been taken for it. With PRIs exactly PRI_CYCLES apart at
-       the mission's point in real mode and commits 151,000, 1,000, 70,000
-       and 128,000 cycles after a PRI's TLAST, the latency stayed at or
-       below 155,453 cycles against 159,900 (``make test-sim``,
-       wave_gap_latency).
+       frame after a commit made while no PRIs arrived. With PRIs exactly
+       PRI_CYCLES apart at the mission's point in real mode and commits
+       151,000, 1,000, 70,000 and 128,000 cycles after a PRI's TLAST, the
+       latency stayed at or below 155,453 cycles against 159,900 (``make
+       test-sim``, wave_gap_latency). When the stream resumes 16 cycles into
+       such a frame, the first PRI takes 161,509 cycles in real mode and
+       161,510 in complex mode, up to 1,610 above PRI_CYCLES, and the 15
+       PRIs after it stay within PRI_CYCLES, with no record dropped (``make
+       test-sim``, wave_after_wait). A probe run outside the list resumed the stream in
+       real mode 2·PRI_CYCLES after the commit, about 16,500 cycles before the
+       frame started, so that the wait ran out among the PRI's channel frames.
+       That PRI took 171,837 cycles, a delay of the whole frame.
    * - Mode switch in the budget
      - The latency side adds N_fft once for a switch from real to complex
        mode, the wait of the split pass of a real record until the complex

@@ -133,6 +133,11 @@ port_edges          APB setup phase in the last cycle of reset, W1C clear of
 count_both          A PRI start in the cycle a record of the same slot leaves
                     egress, swept in single cycles around it
 zmf_stall           ZMF blind-range gains under 60% output backpressure
+wave_after_wait     A waveform commit at the mission's point with no input
+                    until its frame has waited 2·PRI_CYCLES and started, then
+                    16 PRIs exactly PRI_CYCLES apart from the frame's 16th
+                    cycle, in both modes. No record drops, and every PRI stays
+                    within L of the latency side plus U·N_fft
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
@@ -163,7 +168,7 @@ over ``rtl/`` without the RAM models and the generated twiddle table, which
 ``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
 is a line of ``dv/coverage/exclusions.txt`` with its reason.
 
-Four runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+Five runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
 mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
 test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
 5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
@@ -173,8 +178,12 @@ PRIs. wave_gap_latency keeps only its commit late in the gap, with 5 PRIs
 instead of 11 (``+WAVE_POINTS=1``), and budget_latency measures one PRI per
 sweep point instead of three (``+BUDGET_PRIS=1``). Both keep every check of
 their commits, swaps and latencies, and both shortened forms were run under
-the simulator and passed. The evaluation code is compiled at -O1 in small files, and the
-constructor and initial code stays at -O0.
+the simulator and passed. wave_after_wait runs real mode alone with two PRIs
+after the pause instead of both modes with 16 (``+WAIT_MODES=1
++WAIT_PRIS=2``), which keeps the frame's start after its wait, the PRI that
+meets it and the swap. The shortened form passed under the simulator in
+1,702,560 cycles. The evaluation code is compiled at -O1 in small
+files, and the constructor and initial code stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A
 ``$past`` inside a generate loop shares one sampling register between the

@@ -2150,6 +2150,192 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Waveform frame after a pause at the mission's point. The input stops until a waveform commit has
+  // waited 2·PRI_CYCLES, and the stream resumes in the frame's first cycles with 16 PRIs exactly
+  // PRI_CYCLES apart. No record may drop, and each PRI stays within the latency bound plus the
+  // frame's length.
+  class fbk_test_wave_after_wait extends fbk_test_swap_traffic;
+    int unsigned slot_new;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Latency side of the budget: TLAST to the last output beat
+    function longint latency_bound(fbk_cfg cfg);
+      longint frame, first, spread;
+      frame = longint'(cfg.upsample()) * cfg.nfft();
+      first = (1 + cfg.real_mode) * cfg.nfft() + 4240;
+      spread = ((cfg.num_ch() - 1) / 2) * (frame + ((frame > first) ? frame : first)) +
+               ((cfg.num_ch() - 1) % 2) * frame;
+      return first + spread + cfg.nfft() + longint'(cfg.upsample()) * cfg.n_rec + 16464;
+    endfunction
+
+    // TLAST to the first channel frame at the inverse input, without the margin the budget adds
+    function longint first_frame(fbk_cfg cfg);
+      return cfg.real_mode ? 2 * cfg.nfft() + 4240 - 23 : cfg.nfft() + 4240 - 34;
+    endfunction
+
+    // Waveform commit into the free slot, with the engine empty. Returns the cycle the CMD write ended.
+    task commit_idle(fbk_cfg cfg, output longint unsigned at);
+      fbk_replica replica;
+      bit         err;
+      wait_shadow_free();
+      shadow_slot(slot_new);
+      replica = chirp(cfg.l_u);
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      drain();
+      clear_ready();
+      command(CMD_WAVE_COMMIT, err);
+      at = env.apb_drv.done_cycle;
+      check(!err, $sformatf("waveform commit of %s with the engine empty accepted", cfg.sprint()));
+    endtask
+
+    // PRI whose TUSER beat is taken at the given cycle
+    task send_at(fbk_cfg cfg, longint unsigned at);
+      check(env.in_drv.idle_now() && at > cycle + 2 && at > env.in_drv.last_start,
+            $sformatf("PRI can still start at cycle %0d", at));
+      stim.gap_pct = 0;
+      send_pri(stim.make_pri(cfg.n_rec, at - env.in_drv.last_start));
+    endtask
+
+    // Where the frame started, from the delay it gave the first channel frame of a PRI that met it.
+    // Without a waveform frame that channel frame enters the inverse first_frame() cycles after
+    // TLAST. A frame that started at S holds it back until S + U·N_fft, so the excess latency over a
+    // PRI that met no frame gives S. Returns 0 when the PRI did not meet the frame that way.
+    function longint frame_start(fbk_cfg cfg, int seq, longint reference);
+      longint excess;
+      longint frame;
+      frame = longint'(cfg.upsample()) * cfg.nfft();
+      excess = latency(seq) - reference;
+      if (excess <= 0 || excess >= frame) return 0;
+      return longint'(env.in_mon.tlast_cycle[seq]) + first_frame(cfg) - frame + excess;
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      bit          err;
+      int unsigned seq0;
+      int unsigned seq;
+      int          swap;
+      bit [31:0]   status;
+      longint unsigned commit_at;
+      longint unsigned ready_at;
+      longint unsigned wait_end;
+      longint      reference;
+      longint      start;
+      longint      offset;
+      longint      lat;
+      longint      worst[2];
+      longint      bound;
+      int unsigned over;
+      int unsigned modes;
+      int unsigned num_pri;
+
+      // The coverage run takes real mode alone, with two PRIs after the pause
+      if (!$value$plusargs("WAIT_MODES=%d", modes) || modes == 0 || modes > 2) modes = 2;
+      if (!$value$plusargs("WAIT_PRIS=%d", num_pri) || num_pri == 0) num_pri = 16;
+      cfg = new();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.pri_cycles = 159900;
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+
+      worst = '{0, 0};
+      for (int mode = 0; mode < modes; mode++) begin
+        cfg.real_mode = (mode == 0);
+        check(cfg.budget() <= cfg.pri_cycles, $sformatf("%s passes the budget at PRI_CYCLES %0d", cfg.sprint(),
+                                                        cfg.pri_cycles));
+
+        // Set up and two PRIs for the latency without a frame
+        if (mode == 0) begin
+          replica = chirp(cfg.l_u);
+          setup_wave(cfg, replica);
+        end else begin
+          write_regset(cfg);
+          command(CMD_REG_COMMIT, err);
+          check(!err, "register commit to complex mode accepted");
+        end
+        stim.randomize_mix(replica, cfg.n_rec);
+        seq0 = env.in_mon.next_seq;
+        send_pris(cfg, 2, cfg.pri_cycles);
+        drain();
+        reference = latency(seq0 + 1);
+        info($sformatf("wave_after_wait: %s mode, latency %0d cycles without a frame", mode ? "complex" : "real",
+                       reference));
+
+        // The frame waits 2·PRI_CYCLES of adv, which are clock cycles here because TREADY stays high,
+        // but the wait starts at the end of the pre-pass, whose length the documents do not give. One
+        // PRI placed U·N_fft after the wait, counted from the commit, meets the frame before its first
+        // channel frame, and its delay tells the cycle the frame started.
+        commit_idle(cfg, commit_at);
+        wait_end = commit_at + 2 * longint'(cfg.pri_cycles);
+        seq = env.in_mon.next_seq;
+        send_at(cfg, wait_end + cfg.upsample() * cfg.nfft());
+        wait_ready(commit_at, ready_at);
+        send_pris(cfg, 1, cfg.pri_cycles);
+        wait_swap(ready_at, swap, status);
+        drain();
+        start = frame_start(cfg, seq, reference);
+        if (start > 0) offset = start - longint'(commit_at);
+        else offset = 2 * longint'(cfg.pri_cycles) + cfg.upsample() * cfg.nfft();
+        info($sformatf("wave_after_wait: frame started %0d cycles after the commit (%s), PRI %0d latency %0d",
+                       offset, (start > 0) ? "seen from the delay of a PRI" : "not seen, taken as the wait plus one frame",
+                       seq, latency(seq)));
+
+        // The pause proper: the first PRI comes 16 cycles into the frame, the others PRI_CYCLES apart
+        commit_idle(cfg, commit_at);
+        seq0 = env.in_mon.next_seq;
+        send_at(cfg, commit_at + offset + 16);
+        send_pris(cfg, num_pri - 1, cfg.pri_cycles);
+        wait_ready(commit_at, ready_at);
+        wait_input_done();
+        if (first_pri_from(ready_at) < 0) begin
+          check(0, $sformatf("a PRI starts after READY within the %0d PRIs sent", num_pri));
+        end else begin
+          wait_swap(ready_at, swap, status);
+          check(status[0] && status[2] == slot_new && swap > int'(seq0),
+                $sformatf("slot %0d ACTIVE from PRI %0d, STATUS %08h", slot_new, swap, status));
+        end
+        drain();
+
+        start = frame_start(cfg, seq0, reference);
+        if (start > 0)
+          info($sformatf("wave_after_wait: first PRI after the pause arrived %0d cycles after the frame started",
+                         longint'(env.in_mon.tuser_cycle[seq0]) - start));
+        else
+          info($sformatf("wave_after_wait: first PRI after the pause met no frame before its first channel frame"));
+
+        // Every record out, each PRI within the latency bound plus one frame
+        bound = latency_bound(cfg) + cfg.upsample() * cfg.nfft();
+        worst[mode] = 0;
+        over = 0;
+        for (int s = seq0; s < seq0 + num_pri; s++) begin
+          lat = latency(s);
+          check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
+                $sformatf("PRI %0d: every record out", s));
+          check(lat > 0 && lat <= bound, $sformatf("PRI %0d: TLAST to last output beat %0d cycles, bound %0d", s, lat,
+                                                   bound));
+          if (s > seq0)
+            check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
+                  $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
+          if (lat > worst[mode]) worst[mode] = lat;
+          if (lat > cfg.pri_cycles) over++;
+        end
+        info($sformatf("wave_after_wait: %s mode, TLAST to last output beat at most %0d cycles over %0d PRIs, first PRI %0d, %0d PRIs above PRI_CYCLES %0d",
+                       mode ? "complex" : "real", worst[mode], num_pri, latency(seq0), over, cfg.pri_cycles));
+        expect_no_overrun();
+        expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
+      end
+      info($sformatf("wave_after_wait: worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
+                     worst[0], worst[1], cfg.pri_cycles));
+    endtask
+  endclass
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -2167,6 +2353,7 @@ package fbk_tb_feature_pkg;
     fbk_test_fill_edge        fill_edge;
     fbk_test_counter_saturation counter_saturation;
     fbk_test_wave_gap_latency wave_gap_latency;
+    fbk_test_wave_after_wait  wave_after_wait;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -2184,6 +2371,7 @@ package fbk_tb_feature_pkg;
       "fill_edge": begin fill_edge = new(env); return fill_edge; end
       "wave_gap_latency": begin wave_gap_latency = new(env); return wave_gap_latency; end
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
+      "wave_after_wait": begin wave_after_wait = new(env); return wave_after_wait; end
       default: return null;
     endcase
   endfunction
