@@ -9,7 +9,9 @@ failing.
 Failing tests
 -------------
 
-No run is listed in ``dv/tests/known_failures.txt`` at present.
+mode_switch seed 3 fails its latency check, for the reason given under Mode
+switch in the budget below. Its other checks pass, including the comparison
+of every output beat.
 
 Targets and limits
 ------------------
@@ -87,11 +89,20 @@ Targets and limits
      - The latency side adds N_fft once for a switch from real to complex
        mode, the wait of the split pass of a real record until the complex
        record read after it has landed. When the complex record is read just
-       before the real one lands, that wait can reach N_fft + 4,144 cycles.
-       Both cases need records of two PRIs in the forward transform at once,
+       before the real one lands, the wait is about N_fft + 4,143 cycles.
+       This needs records of two PRIs in the forward transform at once,
        which the latency side rules out while TLAST beats are at least
-       PRI_CYCLES apart. This was found by reading the RTL and has not been
-       seen in a run.
+       PRI_CYCLES apart, and which the spectrum buffers rule out at the
+       mission's point. mode_switch seed 3 sets it up with one channel at
+       N_fft 1,024, U 2 and PRI_CYCLES 25,776, the smallest the budget
+       accepts, by a complex PRI whose TLAST comes 5,166 cycles after the
+       real PRI's. The real PRI then takes 29,880 cycles from TLAST to its
+       last output beat, 4,104 above PRI_CYCLES, and the complex PRI 26,762
+       (``make test-sim``, mode_switch). With a gap two cycles longer the
+       complex record is read after the real one lands and the real PRI takes
+       24,714 cycles, as it does with PRIs PRI_CYCLES apart. Whether the latency side must hold for such a pair is
+       open, because the specification promises it only for TLAST beats at
+       least PRI_CYCLES apart.
 
 Layout
 ------

@@ -138,6 +138,13 @@ wave_after_wait     A waveform commit at the mission's point with no input
                     16 PRIs exactly PRI_CYCLES apart from the frame's 16th
                     cycle, in both modes. No record drops, and every PRI stays
                     within L of the latency side plus U·N_fft
+mode_switch         Real and complex mode in turn, by a register commit before
+                    every PRI, with every PRI's latency within PRI_CYCLES.
+                    Seed 1 runs at the mission's point and seed 2 at the
+                    budget's need of a one-channel configuration where the
+                    latency side binds. Seed 3 adds PRI pairs whose complex
+                    record is read from 16 cycles after to 4,096 cycles
+                    before the real record lands
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
@@ -168,7 +175,7 @@ over ``rtl/`` without the RAM models and the generated twiddle table, which
 ``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
 is a line of ``dv/coverage/exclusions.txt`` with its reason.
 
-Five runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+Six runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
 mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
 test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
 5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
@@ -181,8 +188,9 @@ their commits, swaps and latencies, and both shortened forms were run under
 the simulator and passed. wave_after_wait runs real mode alone with two PRIs
 after the pause instead of both modes with 16 (``+WAIT_MODES=1
 +WAIT_PRIS=2``), which keeps the frame's start after its wait, the PRI that
-meets it and the swap. The shortened form passed under the simulator in
-1,702,560 cycles. The evaluation code is compiled at -O1 in small
+meets it and the swap. mode_switch seed 1 runs three PRIs instead of ten
+(``+SWITCH_PRIS=3``). Both shortened forms passed under the simulator, in
+1,702,560 and 547,074 cycles. The evaluation code is compiled at -O1 in small
 files, and the constructor and initial code stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A

@@ -2336,6 +2336,152 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Real and complex mode in turn, one register commit per PRI, at the mission's point and at a
+  // configuration whose PRI_CYCLES is the smallest the budget accepts, with the latency side binding
+  class fbk_test_mode_switch extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Pending set with the other mode, for the next PRI start
+    task switch_mode(fbk_cfg cfg);
+      bit err;
+      cfg.real_mode = !cfg.real_mode;
+      write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
+      command(CMD_REG_COMMIT, err);
+      check(!err, $sformatf("register commit to %s mode accepted", cfg.real_mode ? "real" : "complex"));
+    endtask
+
+    // One PRI, back from its TUSER beat once the swap it makes is past
+    task next_pri(fbk_cfg cfg, int unsigned spacing, output int unsigned seq);
+      seq = env.in_mon.next_seq;
+      stim.gap_pct = 0;
+      send_pri(stim.make_pri(cfg.n_rec, spacing));
+      while (!env.in_mon.tuser_cycle.exists(seq) || env.in_mon.next_seq == seq) wait_cycles(1);
+      wait_cycles(16);
+    endtask
+
+    // Refused one cycle below the need, accepted at it
+    task commit_at_need(fbk_cfg cfg, fbk_replica replica);
+      bit          err;
+      int unsigned slot;
+      shadow_slot(slot);
+      cfg.pri_cycles = cfg.budget() - 1;
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, $sformatf("commit at PRI_CYCLES %0d, one below the need, refused", cfg.pri_cycles));
+      expect_cause(CAUSE_BUDGET);
+      cfg.pri_cycles++;
+      write(REG_SH_PRI_CYC, cfg.pri_cycles);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, $sformatf("commit at PRI_CYCLES %0d, the need, accepted", cfg.pri_cycles));
+      wait_slot(slot, SLOT_READY);
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      string       point;
+      int unsigned seq;
+      int unsigned seq0;
+      int unsigned num_pri;
+      int unsigned hazard_seq[$];
+      int          early[$];
+      bit          mode_of[int];
+      longint      lat;
+      longint      worst[2];
+      longint      reference[2];
+      int unsigned land;
+
+      if (!$value$plusargs("SWITCH_POINT=%s", point)) point = "mission";
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+      cfg = new();
+      replica = new();
+      if (point == "mission") begin
+        cfg.set(11, 3, 800, 80, 2000);
+        cfg.real_mode = 1;
+        cfg.pri_cycles = 159900;
+        replica = chirp(cfg.l_u);
+        setup_wave(cfg, replica);
+        // The coverage run takes three PRIs
+        if (!$value$plusargs("SWITCH_PRIS=%d", num_pri) || num_pri == 0) num_pri = 10;
+      end else begin
+        // One channel, N_fft 1,024, U 2: the latency side binds in both modes, and the real mode's need
+        // is the larger, so PRI_CYCLES at that need passes every commit of either mode
+        cfg.set(10, 1, 100, 40, 1000, 0, 8'h10);
+        cfg.real_mode = 1;
+        check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+        check(cfg.budget_latency() > cfg.budget_throughput(),
+              $sformatf("latency side binds: %0d against %0d", cfg.budget_latency(), cfg.budget_throughput()));
+        replica = chirp(cfg.l_u);
+        commit_at_need(cfg, replica);
+        num_pri = (point == "hazard") ? 4 : 16;
+      end
+      info($sformatf("mode_switch: %s point, %s, PRI_CYCLES %0d", point, cfg.sprint(), cfg.pri_cycles));
+      stim.randomize_mix(replica, cfg.n_rec);
+
+      // Every PRI exactly PRI_CYCLES after the one before, the mode switched for each
+      seq0 = env.in_mon.next_seq;
+      for (int unsigned k = 0; k < num_pri; k++) begin
+        mode_of[seq0 + k] = cfg.real_mode;
+        next_pri(cfg, cfg.pri_cycles, seq);
+        switch_mode(cfg);
+      end
+
+      // A complex record read just before a real record lands. This cannot happen while TLAST beats are
+      // PRI_CYCLES apart, because the latency side then lets every record leave before the next TLAST,
+      // and not at the mission's point at all, where the spectrum buffer that the next record needs is
+      // held until one more 16,384-word frame has entered the inverse. With one channel the real
+      // record is read about 10 cycles after its TLAST and lands (last bin written) 4,143 + N_fft cycles
+      // after its read. The next PRI's record is read as long after its own TLAST, into the other
+      // buffer, so a complex PRI whose TLAST comes 4,143 + N_fft - early cycles after the real one is
+      // read that many cycles before the real record lands. Negative values read it after.
+      if (point == "hazard") begin
+        early = '{-16, -1, 1, 2, 3, 4, 6, 8, 12, 16, 32, 64, 256, 1024, 4096};
+        land = 4143 + cfg.nfft();
+        foreach (early[i]) begin
+          check(cfg.real_mode, "hazard pair starts with a real PRI");
+          mode_of[env.in_mon.next_seq] = 1;
+          next_pri(cfg, cfg.pri_cycles, seq);
+          hazard_seq.push_back(seq);
+          switch_mode(cfg);
+          mode_of[env.in_mon.next_seq] = 0;
+          next_pri(cfg, land - early[i], seq);
+          switch_mode(cfg);
+        end
+      end
+      wait_input_done();
+      drain();
+
+      // Latency of every PRI, with its mode
+      worst = '{0, 0};
+      reference = '{0, 0};
+      foreach (mode_of[s]) begin
+        lat = latency(s);
+        check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
+              $sformatf("PRI %0d: every record out", s));
+        check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d (%s): TLAST to last output beat %0d cycles, PRI_CYCLES %0d",
+                                                          s, mode_of[s] ? "real" : "complex", lat, cfg.pri_cycles));
+        if (lat > worst[mode_of[s]]) worst[mode_of[s]] = lat;
+        if (s > seq0 && s < seq0 + num_pri) begin
+          check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
+                $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
+          if (lat > reference[mode_of[s]]) reference[mode_of[s]] = lat;
+        end
+      end
+      foreach (hazard_seq[i])
+        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d latency %0d",
+                       early[i], hazard_seq[i], latency(hazard_seq[i]), latency(hazard_seq[i]) - reference[1],
+                       hazard_seq[i] + 1, latency(hazard_seq[i] + 1)));
+      info($sformatf("mode_switch: %s point, worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
+                     point, worst[1], worst[0], cfg.pri_cycles));
+      expect_no_overrun();
+    endtask
+  endclass
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -2354,6 +2500,7 @@ package fbk_tb_feature_pkg;
     fbk_test_counter_saturation counter_saturation;
     fbk_test_wave_gap_latency wave_gap_latency;
     fbk_test_wave_after_wait  wave_after_wait;
+    fbk_test_mode_switch      mode_switch;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -2372,6 +2519,7 @@ package fbk_tb_feature_pkg;
       "wave_gap_latency": begin wave_gap_latency = new(env); return wave_gap_latency; end
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
       "wave_after_wait": begin wave_after_wait = new(env); return wave_after_wait; end
+      "mode_switch": begin mode_switch = new(env); return mode_switch; end
       default: return null;
     endcase
   endfunction
