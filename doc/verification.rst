@@ -145,6 +145,11 @@ mode_switch         Real and complex mode in turn, by a register commit before
                     latency side binds. Seed 3 adds PRI pairs whose complex
                     record is read from 16 cycles after to 4,096 cycles
                     before the real record lands
+stall_headroom      TREADY held low for 100 to 40,000 cycles across input PRI
+                    starts and ends, output record ends and waveform frames,
+                    single ready cycles between short holds, and short random
+                    backpressure, at N_fft 256 and 1,024 in both modes. Every
+                    PRI comes out whole or is counted in CNT_OVERRUN
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and

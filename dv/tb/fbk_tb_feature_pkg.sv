@@ -2482,6 +2482,237 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Output backpressure held across PRI boundaries: long runs of TREADY low placed across input PRI
+  // starts and ends, output record ends and the waveform frame, between runs of short random
+  // backpressure, in real and complex mode at a small and a mid size. Every beat is compared, and every
+  // PRI sent either comes out whole or is counted in CNT_OVERRUN.
+  class fbk_test_stall_headroom extends fbk_test_swap_traffic;
+    bit          stalling;
+    bit          computing;
+    int unsigned stalls[6];
+    longint unsigned stalled_cycles;
+    int unsigned pri_beats;
+    bit          committing;
+    longint unsigned commit_at;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Hundreds to tens of thousands of cycles
+    function int unsigned long_stall();
+      case ($urandom_range(3))
+        0, 1: return $urandom_range(999, 100);
+        2: return $urandom_range(9999, 1000);
+        default: return $urandom_range(40000, 10000);
+      endcase
+    endfunction
+
+    // TREADY low for the given cycles, cut short when the test stops stalling
+    task hold(int unsigned cycles);
+      env.out_mon.hold_low = 1;
+      for (int unsigned i = 0; i < cycles && stalling; i++) wait_cycles(1);
+      env.out_mon.hold_low = 0;
+      stalled_cycles += cycles;
+    endtask
+
+    // Wait for the given cycle, or give up when the test stops stalling
+    task wait_until(longint unsigned at);
+      while (cycle < at && stalling) wait_cycles(1);
+    endtask
+
+    task stall_loop();
+      int unsigned len;
+      int unsigned kind;
+      longint unsigned due;
+      longint unsigned start;
+      while (stalling) begin
+        kind = (computing && $urandom_range(1)) ? 5 : $urandom_range(4);
+        stalls[kind]++;
+        case (kind)
+          // Short random backpressure
+          0: begin
+            env.out_mon.bp_pct = $urandom_range(60, 5);
+            wait_cycles($urandom_range(4000, 200));
+            env.out_mon.bp_pct = 0;
+          end
+
+          // Across the next input PRI start
+          1: begin
+            start = cycle;
+            while (!env.in_drv.tuser_pending && stalling && cycle - start < 200000) wait_cycles(1);
+            if (env.in_drv.tuser_pending) begin
+              len = long_stall();
+              due = env.in_drv.tuser_due;
+              if (due > len) wait_until(due - $urandom_range(len - 1));
+              hold(len);
+            end
+          end
+
+          // Across the end of the PRI that is coming in
+          2: begin
+            start = cycle;
+            while (!env.in_drv.busy && stalling && cycle - start < 200000) wait_cycles(1);
+            if (env.in_drv.busy) begin
+              len = long_stall();
+              due = env.in_drv.last_start + pri_beats - 1;
+              if (due > len) wait_until(due - $urandom_range(len - 1));
+              hold(len);
+            end
+          end
+
+          // Across the end of an output record, from the cycle after its TLAST beat
+          3: begin
+            start = cycle;
+            forever begin
+              @(negedge env.out_vif.clk_i);
+              if (env.out_vif.tvalid && env.out_vif.tready && env.out_vif.tlast) break;
+              if (!stalling || cycle - start > 200000) break;
+            end
+            hold(long_stall());
+          end
+
+          // TREADY high for single cycles between short holds, which keeps the output FIFO near full
+          4: begin
+            hold($urandom_range(2000, 50));
+            start = cycle;
+            len = $urandom_range(3000, 200);
+            while (cycle - start < len && stalling) begin
+              wait_cycles(1);
+              hold($urandom_range(8, 1));
+            end
+          end
+
+          // While a waveform computation runs, so that the stall meets its frame
+          default: hold(long_stall());
+        endcase
+
+        // Short random backpressure until the next stall, so that the engine can drain
+        if (kind != 0) begin
+          env.out_mon.bp_pct = $urandom_range(30);
+          start = cycle;
+          len = $urandom_range(20000, 500);
+          while (cycle - start < len && stalling) wait_cycles(1);
+          env.out_mon.bp_pct = 0;
+        end
+      end
+    endtask
+
+    // The next configuration into the shadow slot once it is FREE, while PRIs go on
+    task commit_next(fbk_cfg cfg, fbk_replica replica, string name);
+      bit err;
+      committing = 1;
+      wait_shadow_free();
+      clear_ready();
+      commit_wave(cfg, replica, err);
+      commit_at = cycle;
+      check(!err, $sformatf("waveform commit of %s under traffic accepted", name));
+      computing = !err;
+      committing = 0;
+    endtask
+
+    task body();
+      fbk_cfg      cfg[4];
+      fbk_replica  replica[4];
+      string       name[4] = '{"small real", "small complex", "mid real", "mid complex ZMF"};
+      int unsigned count[4] = '{18, 18, 4, 4};
+      int unsigned first_seq[5];
+      int unsigned phase_out;
+      int unsigned spacing;
+      int unsigned seq;
+      int unsigned sent;
+      int unsigned out_pris;
+      bit [31:0]   data;
+
+      cfg[0] = new();
+      cfg[0].set(8, 1, 40, 8, 240);
+      cfg[0].real_mode = 1;
+      cfg[1] = new();
+      cfg[1].set(8, 1, 40, 8, 240);
+      cfg[2] = new();
+      cfg[2].set(10, 2, 300, 20, 950);
+      cfg[2].real_mode = 1;
+      cfg[3] = new();
+      cfg[3].set(10, 2, 300, 20, 950, 1);
+      foreach (cfg[p]) begin
+        cfg[p].pri_cycles = cfg[p].budget();
+        replica[p] = (p % 2) ? random_replica(cfg[p].l_u) : chirp(cfg[p].l_u);
+        check(cfg[p].legal(), $sformatf("%s: %s is legal", name[p], cfg[p].sprint()));
+      end
+
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+      clear_ready();
+      setup_wave(cfg[0], replica[0]);
+      env.sb.allow_drops = 1;
+      stalling = 1;
+      fork
+        stall_loop();
+      join_none
+
+      // Each configuration's PRIs at the pace of the inverse and forward sides, faster than PRI_CYCLES,
+      // so that frames are in flight at every PRI start. The next configuration is committed three
+      // PRIs before the end, so its frame runs among channel frames under the stalls, and its PRIs
+      // start once the slot is READY.
+      sent = 0;
+      foreach (cfg[p]) begin
+        spacing = cfg[p].budget_throughput();
+        stim.randomize_mix(replica[p], cfg[p].n_rec);
+        pri_beats = cfg[p].n_rec;
+        first_seq[p] = env.in_mon.next_seq;
+        info($sformatf("stall_headroom: %s, %s, PRIs every %0d cycles, PRI_CYCLES %0d", name[p], cfg[p].sprint(),
+                       spacing, cfg[p].pri_cycles));
+        for (int unsigned k = 0; k < count[p] || committing || computing; k++) begin
+          seq = env.in_mon.next_seq;
+          send_pri(stim.make_pri(cfg[p].n_rec, spacing));
+          sent++;
+          while (env.in_mon.next_seq == seq) wait_cycles(1);
+          if (computing) begin
+            foreach (env.irq_rises[i]) if (env.irq_rises[i] > commit_at) computing = 0;
+            if (!computing) info($sformatf("stall_headroom: %s READY", name[p+1]));
+          end
+          if (p < 3 && k == count[p] - 3) begin
+            committing = 1;
+            fork
+              begin
+                automatic int unsigned next = p + 1;
+                commit_next(cfg[next], replica[next], name[next]);
+              end
+            join_none
+          end
+        end
+      end
+      first_seq[4] = env.in_mon.next_seq;
+      wait_input_done();
+      stalling = 0;
+      wait_cycles(8);
+      env.out_mon.hold_low = 0;
+      env.out_mon.bp_pct = 0;
+      drain(.quiet(30000));
+      env.sb.flush_drops();
+
+      // Every PRI out or counted as dropped
+      out_pris = 0;
+      foreach (cfg[p]) begin
+        phase_out = 0;
+        for (int unsigned s = first_seq[p]; s < first_seq[p+1]; s++) if (env.out_mon.seq_beats.exists(s)) phase_out++;
+        info($sformatf("stall_headroom: %s, %0d PRIs sent, %0d out", name[p], first_seq[p+1] - first_seq[p],
+                       phase_out));
+        out_pris += phase_out;
+      end
+      read(REG_CNT_OVERRUN, data);
+      info($sformatf("stall_headroom: %0d PRIs sent, %0d out, %0d dropped (CNT_OVERRUN %0d), %0d records, %0d beats, TREADY held low for %0d cycles",
+                     sent, out_pris, env.sb.dropped_pris, data, env.sb.matched_records, env.sb.matched_beats,
+                     stalled_cycles));
+      info($sformatf("stall_headroom: stalls by kind: random %0d, PRI start %0d, PRI end %0d, record end %0d, near full %0d, frame %0d",
+                     stalls[0], stalls[1], stalls[2], stalls[3], stalls[4], stalls[5]));
+      check(out_pris + env.sb.dropped_pris == sent, "every PRI sent comes out or is dropped");
+      check(data == env.sb.dropped_pris, $sformatf("CNT_OVERRUN %0d counts the %0d PRIs dropped", data,
+                                                   env.sb.dropped_pris));
+      check(out_pris >= sent / 2, "at least half of the PRIs come out");
+      expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
+    endtask
+  endclass
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -2501,6 +2732,7 @@ package fbk_tb_feature_pkg;
     fbk_test_wave_gap_latency wave_gap_latency;
     fbk_test_wave_after_wait  wave_after_wait;
     fbk_test_mode_switch      mode_switch;
+    fbk_test_stall_headroom   stall_headroom;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -2520,6 +2752,7 @@ package fbk_tb_feature_pkg;
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
       "wave_after_wait": begin wave_after_wait = new(env); return wave_after_wait; end
       "mode_switch": begin mode_switch = new(env); return mode_switch; end
+      "stall_headroom": begin stall_headroom = new(env); return stall_headroom; end
       default: return null;
     endcase
   endfunction
