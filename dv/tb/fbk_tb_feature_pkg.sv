@@ -2473,9 +2473,9 @@ package fbk_tb_feature_pkg;
         end
       end
       foreach (hazard_seq[i])
-        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d latency %0d",
-                       early[i], hazard_seq[i], latency(hazard_seq[i]), latency(hazard_seq[i]) - reference[1],
-                       hazard_seq[i] + 1, latency(hazard_seq[i] + 1)));
+        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d (TLAST at cycle %0d) latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d latency %0d",
+                       early[i], hazard_seq[i], env.in_mon.tlast_cycle[hazard_seq[i]], latency(hazard_seq[i]),
+                       latency(hazard_seq[i]) - reference[1], hazard_seq[i] + 1, latency(hazard_seq[i] + 1)));
       info($sformatf("mode_switch: %s point, worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
                      point, worst[1], worst[0], cfg.pri_cycles));
       expect_no_overrun();
