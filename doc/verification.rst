@@ -149,7 +149,9 @@ stall_headroom      TREADY held low for 100 to 40,000 cycles across input PRI
                     starts and ends, output record ends and waveform frames,
                     single ready cycles between short holds, and short random
                     backpressure, at N_fft 256 and 1,024 in both modes. Every
-                    PRI comes out whole or is counted in CNT_OVERRUN
+                    PRI comes out whole or is counted in CNT_OVERRUN, and at
+                    least 10 holds of 100 cycles or more start with a beat
+                    waiting on the output
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and

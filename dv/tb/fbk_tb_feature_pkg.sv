@@ -2494,6 +2494,7 @@ package fbk_tb_feature_pkg;
     int unsigned pri_beats;
     bit          committing;
     longint unsigned commit_at;
+    int unsigned flowing;
 
     function new(fbk_env env);
       super.new(env);
@@ -2508,8 +2509,10 @@ package fbk_tb_feature_pkg;
       endcase
     endfunction
 
-    // TREADY low for the given cycles, cut short when the test stops stalling
+    // TREADY low for the given cycles, cut short when the test stops stalling. A long hold that starts
+    // with a beat on the output is counted, since it fills the output FIFO while words still arrive.
     task hold(int unsigned cycles);
+      if (cycles >= 100 && env.out_vif.tvalid) flowing++;
       env.out_mon.hold_low = 1;
       for (int unsigned i = 0; i < cycles && stalling; i++) wait_cycles(1);
       env.out_mon.hold_low = 0;
@@ -2703,12 +2706,13 @@ package fbk_tb_feature_pkg;
       info($sformatf("stall_headroom: %0d PRIs sent, %0d out, %0d dropped (CNT_OVERRUN %0d), %0d records, %0d beats, TREADY held low for %0d cycles",
                      sent, out_pris, env.sb.dropped_pris, data, env.sb.matched_records, env.sb.matched_beats,
                      stalled_cycles));
-      info($sformatf("stall_headroom: stalls by kind: random %0d, PRI start %0d, PRI end %0d, record end %0d, near full %0d, frame %0d",
-                     stalls[0], stalls[1], stalls[2], stalls[3], stalls[4], stalls[5]));
+      info($sformatf("stall_headroom: stalls by kind: random %0d, PRI start %0d, PRI end %0d, record end %0d, near full %0d, frame %0d; %0d long holds started with a beat on the output",
+                     stalls[0], stalls[1], stalls[2], stalls[3], stalls[4], stalls[5], flowing));
       check(out_pris + env.sb.dropped_pris == sent, "every PRI sent comes out or is dropped");
       check(data == env.sb.dropped_pris, $sformatf("CNT_OVERRUN %0d counts the %0d PRIs dropped", data,
                                                    env.sb.dropped_pris));
       check(out_pris >= sent / 2, "at least half of the PRIs come out");
+      check(flowing >= 10, $sformatf("%0d long holds start with a beat on the output, at least 10", flowing));
       expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
     endtask
   endclass
