@@ -189,6 +189,10 @@ Verification gaps
        to 40 minutes; its runs took 4,374 CPU seconds and its builds about 12 CPU
        minutes, which we expect to be about 12 minutes on 8 free cores,
        above the 10 minutes aimed at. This was not measured on 8 cores.
+       The runs of wave_after_wait, mode_switch and stall_headroom, added
+       since, took 1,124 s more when run on their own with 2 jobs (``make
+       coverage`` with ONLY set to them), and the whole target has not been
+       run with them.
    * - Verilator assertion
      - Both Verilator-only faults were traced to the simulator and fixed.
        ``a_info_stable`` fired because Verilator shares a ``$past`` register

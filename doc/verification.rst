@@ -197,8 +197,10 @@ after the pause instead of both modes with 16 (``+WAIT_MODES=1
 +WAIT_PRIS=2``), which keeps the frame's start after its wait, the PRI that
 meets it and the swap. mode_switch seed 1 runs three PRIs instead of ten
 (``+SWITCH_PRIS=3``). Both shortened forms passed under the simulator, in
-1,702,560 and 547,074 cycles. The evaluation code is compiled at -O1 in small
-files, and the constructor and initial code stays at -O0.
+1,702,560 and 547,074 cycles. Under coverage, with 2 jobs, these two took 320
+and 101 s, and the two stall_headroom runs, which are not shortened, 290 and
+257 s. The evaluation code is compiled at -O1 in small files, and the
+constructor and initial code stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A
 ``$past`` inside a generate loop shares one sampling register between the
