@@ -9,13 +9,9 @@ failing.
 Failing tests
 -------------
 
-tb.swap_traffic.2 fails three checks of the test itself, not of the
-model. Its register commit under traffic halves M of the random second set,
-and with seed 2 that set (N_fft 1,024, U 4, L_u 1,693, N_rec 851, M 382) then
-fails the MF fill check, since 851 + 423 > 1,024 + 191. The engine refuses the
-commit with FILL as the model predicts, and the test's later ACT_M and
-ACT_CHMASK checks fail with it. The test should pick M so that the set stays
-legal.
+mode_switch seed 3 fails its latency check, for the reason given under Mode
+switch in the budget below. Its other checks pass, including the comparison
+of every output beat.
 
 Targets and limits
 ------------------
@@ -77,21 +73,36 @@ Targets and limits
        which the latency side of the budget does not cover (*Flameback-DPC
        specification*, section Limits checked at COMMIT). This needs PRIs
        that come faster than PRI_CYCLES, or a stream that resumes within the
-       frame after a commit made while no PRIs arrived, and no latency
-       figure has been taken for it. With PRIs exactly PRI_CYCLES apart at
-       the mission's point in real mode and commits 151,000, 1,000, 70,000
-       and 128,000 cycles after a PRI's TLAST, the latency stayed at or
-       below 155,453 cycles against 159,900 (``make test-sim``,
-       wave_gap_latency).
+       frame after a commit made while no PRIs arrived. With PRIs exactly
+       PRI_CYCLES apart at the mission's point in real mode and commits
+       151,000, 1,000, 70,000 and 128,000 cycles after a PRI's TLAST, the
+       latency stayed at or below 155,453 cycles against 159,900 (``make
+       test-sim``, wave_gap_latency). When the stream resumes 16 cycles into
+       such a frame, the first PRI takes 161,509 cycles in real mode and
+       161,510 in complex mode, up to 1,610 above PRI_CYCLES, and the 15
+       PRIs after it stay within PRI_CYCLES, with no record dropped (``make
+       test-sim``, wave_after_wait). A probe run outside the list resumed the stream in
+       real mode 2·PRI_CYCLES after the commit, about 16,500 cycles before the
+       frame started, so that the wait ran out among the PRI's channel frames.
+       That PRI took 171,837 cycles, a delay of the whole frame.
    * - Mode switch in the budget
      - The latency side adds N_fft once for a switch from real to complex
        mode, the wait of the split pass of a real record until the complex
        record read after it has landed. When the complex record is read just
-       before the real one lands, that wait can reach N_fft + 4,144 cycles.
-       Both cases need records of two PRIs in the forward transform at once,
+       before the real one lands, the wait is about N_fft + 4,143 cycles.
+       This needs records of two PRIs in the forward transform at once,
        which the latency side rules out while TLAST beats are at least
-       PRI_CYCLES apart. This was found by reading the RTL and has not been
-       seen in a run.
+       PRI_CYCLES apart, and which the spectrum buffers rule out at the
+       mission's point. mode_switch seed 3 sets it up with one channel at
+       N_fft 1,024, U 2 and PRI_CYCLES 25,776, the smallest the budget
+       accepts, by a complex PRI whose TLAST comes 5,166 cycles after the
+       real PRI's. The real PRI then takes 29,880 cycles from TLAST to its
+       last output beat, 4,104 above PRI_CYCLES, and the complex PRI 26,762
+       (``make test-sim``, mode_switch). With a gap two cycles longer the
+       complex record is read after the real one lands and the real PRI takes
+       24,714 cycles, as it does with PRIs PRI_CYCLES apart. Whether the latency side must hold for such a pair is
+       open, because the specification promises it only for TLAST beats at
+       least PRI_CYCLES apart.
 
 Layout
 ------
@@ -178,6 +189,10 @@ Verification gaps
        to 40 minutes; its runs took 4,374 CPU seconds and its builds about 12 CPU
        minutes, which we expect to be about 12 minutes on 8 free cores,
        above the 10 minutes aimed at. This was not measured on 8 cores.
+       The runs of wave_after_wait, mode_switch and stall_headroom, added
+       since, took 1,124 s more when run on their own with 2 jobs (``make
+       coverage`` with ONLY set to them), and the whole target has not been
+       run with them.
    * - Verilator assertion
      - Both Verilator-only faults were traced to the simulator and fixed.
        ``a_info_stable`` fired because Verilator shares a ``$past`` register

@@ -178,6 +178,25 @@ swap_window         A TUSER beat at each offset from three cycles before to
                     three cycles after ``irq_o`` first shows SHADOW_READY,
                     with the set each PRI ran on and STATUS read in every
                     cycle around the PRI start and around READY
+wave_after_wait     A waveform commit at the mission's point with no input
+                    until its frame has waited 2·PRI_CYCLES and started, then
+                    16 PRIs exactly PRI_CYCLES apart from the frame's 16th
+                    cycle, in both modes. No record drops, and every PRI stays
+                    within L of the latency side plus U·N_fft
+mode_switch         Real and complex mode in turn, by a register commit before
+                    every PRI, with every PRI's latency within PRI_CYCLES.
+                    Seed 1 runs at the mission's point and seed 2 at the
+                    budget's need of a one-channel configuration where the
+                    latency side binds. Seed 3 adds PRI pairs whose complex
+                    record is read from 16 cycles after to 4,096 cycles
+                    before the real record lands
+stall_headroom      TREADY held low for 100 to 40,000 cycles across input PRI
+                    starts and ends, output record ends and waveform frames,
+                    single ready cycles between short holds, and short random
+                    backpressure, at N_fft 256 and 1,024 in both modes. Every
+                    PRI comes out whole or is counted in CNT_OVERRUN, and at
+                    least 10 holds of 100 cycles or more start with a beat
+                    waiting on the output
 ==================  ===========================================================
 
 swap_window cannot know in advance the cycle in which ``irq_o`` will rise, so
@@ -225,7 +244,7 @@ over ``rtl/`` without the RAM models and the generated twiddle table, which
 ``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
 is a line of ``dv/coverage/exclusions.txt`` with its reason.
 
-Four runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+Six runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
 mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
 test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
 5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
@@ -235,7 +254,14 @@ PRIs. wave_gap_latency keeps only its commit late in the gap, with 5 PRIs
 instead of 11 (``+WAVE_POINTS=1``), and budget_latency measures one PRI per
 sweep point instead of three (``+BUDGET_PRIS=1``). Both keep every check of
 their commits, swaps and latencies, and both shortened forms were run under
-the simulator and passed. The evaluation code is compiled at -O1 in small files, and the
+the simulator and passed. wave_after_wait runs real mode alone with two PRIs
+after the pause instead of both modes with 16 (``+WAIT_MODES=1
++WAIT_PRIS=2``), which keeps the frame's start after its wait, the PRI that
+meets it and the swap. mode_switch seed 1 runs three PRIs instead of ten
+(``+SWITCH_PRIS=3``). Both shortened forms passed under the simulator, in
+1,702,560 and 547,074 cycles. Under coverage, with 2 jobs, these two took 320
+and 101 s, and the two stall_headroom runs, which are not shortened, 290 and
+257 s. The evaluation code is compiled at -O1 in small files, and the
 constructor and initial code stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A

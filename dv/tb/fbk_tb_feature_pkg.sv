@@ -2429,6 +2429,574 @@ package fbk_tb_feature_pkg;
     endtask
   endclass
 
+  // Waveform frame after a pause at the mission's point. The input stops until a waveform commit has
+  // waited 2·PRI_CYCLES, and the stream resumes in the frame's first cycles with 16 PRIs exactly
+  // PRI_CYCLES apart. No record may drop, and each PRI stays within the latency bound plus the
+  // frame's length.
+  class fbk_test_wave_after_wait extends fbk_test_swap_traffic;
+    int unsigned slot_new;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Latency side of the budget: TLAST to the last output beat
+    function longint latency_bound(fbk_cfg cfg);
+      longint frame, first, spread;
+      frame = longint'(cfg.upsample()) * cfg.nfft();
+      first = (1 + cfg.real_mode) * cfg.nfft() + 4240;
+      spread = ((cfg.num_ch() - 1) / 2) * (frame + ((frame > first) ? frame : first)) +
+               ((cfg.num_ch() - 1) % 2) * frame;
+      return first + spread + cfg.nfft() + longint'(cfg.upsample()) * cfg.n_rec + 16464;
+    endfunction
+
+    // TLAST to the first channel frame at the inverse input, without the margin the budget adds
+    function longint first_frame(fbk_cfg cfg);
+      return cfg.real_mode ? 2 * cfg.nfft() + 4240 - 23 : cfg.nfft() + 4240 - 34;
+    endfunction
+
+    // Waveform commit into the free slot, with the engine empty. Returns the cycle the CMD write ended.
+    task commit_idle(fbk_cfg cfg, output longint unsigned at);
+      fbk_replica replica;
+      bit         err;
+      wait_shadow_free();
+      shadow_slot(slot_new);
+      replica = chirp(cfg.l_u);
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      drain();
+      clear_ready();
+      command(CMD_WAVE_COMMIT, err);
+      at = env.apb_drv.done_cycle;
+      check(!err, $sformatf("waveform commit of %s with the engine empty accepted", cfg.sprint()));
+    endtask
+
+    // PRI whose TUSER beat is taken at the given cycle
+    task send_at(fbk_cfg cfg, longint unsigned at);
+      check(env.in_drv.idle_now() && at > cycle + 2 && at > env.in_drv.last_start,
+            $sformatf("PRI can still start at cycle %0d", at));
+      stim.gap_pct = 0;
+      send_pri(stim.make_pri(cfg.n_rec, at - env.in_drv.last_start));
+    endtask
+
+    // Where the frame started, from the delay it gave the first channel frame of a PRI that met it.
+    // Without a waveform frame that channel frame enters the inverse first_frame() cycles after
+    // TLAST. A frame that started at S holds it back until S + U·N_fft, so the excess latency over a
+    // PRI that met no frame gives S. Returns 0 when the PRI did not meet the frame that way.
+    function longint frame_start(fbk_cfg cfg, int seq, longint reference);
+      longint excess;
+      longint frame;
+      frame = longint'(cfg.upsample()) * cfg.nfft();
+      excess = latency(seq) - reference;
+      if (excess <= 0 || excess >= frame) return 0;
+      return longint'(env.in_mon.tlast_cycle[seq]) + first_frame(cfg) - frame + excess;
+    endfunction
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      bit          err;
+      int unsigned seq0;
+      int unsigned seq;
+      int          swap;
+      bit [31:0]   status;
+      longint unsigned commit_at;
+      longint unsigned ready_at;
+      longint unsigned wait_end;
+      longint      reference;
+      longint      start;
+      longint      offset;
+      longint      lat;
+      longint      worst[2];
+      longint      bound;
+      int unsigned over;
+      int unsigned modes;
+      int unsigned num_pri;
+
+      // The coverage run takes real mode alone, with two PRIs after the pause
+      if (!$value$plusargs("WAIT_MODES=%d", modes) || modes == 0 || modes > 2) modes = 2;
+      if (!$value$plusargs("WAIT_PRIS=%d", num_pri) || num_pri == 0) num_pri = 16;
+      cfg = new();
+      cfg.set(11, 3, 800, 80, 2000);
+      cfg.pri_cycles = 159900;
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+
+      worst = '{0, 0};
+      for (int mode = 0; mode < modes; mode++) begin
+        cfg.real_mode = (mode == 0);
+        check(cfg.budget() <= cfg.pri_cycles, $sformatf("%s passes the budget at PRI_CYCLES %0d", cfg.sprint(),
+                                                        cfg.pri_cycles));
+
+        // Set up and two PRIs for the latency without a frame
+        if (mode == 0) begin
+          replica = chirp(cfg.l_u);
+          setup_wave(cfg, replica);
+        end else begin
+          write_regset(cfg);
+          command(CMD_REG_COMMIT, err);
+          check(!err, "register commit to complex mode accepted");
+        end
+        stim.randomize_mix(replica, cfg.n_rec);
+        seq0 = env.in_mon.next_seq;
+        send_pris(cfg, 2, cfg.pri_cycles);
+        drain();
+        reference = latency(seq0 + 1);
+        info($sformatf("wave_after_wait: %s mode, latency %0d cycles without a frame", mode ? "complex" : "real",
+                       reference));
+
+        // The frame waits 2·PRI_CYCLES of adv, which are clock cycles here because TREADY stays high,
+        // but the wait starts at the end of the pre-pass, whose length the documents do not give. One
+        // PRI placed U·N_fft after the wait, counted from the commit, meets the frame before its first
+        // channel frame, and its delay tells the cycle the frame started.
+        commit_idle(cfg, commit_at);
+        wait_end = commit_at + 2 * longint'(cfg.pri_cycles);
+        seq = env.in_mon.next_seq;
+        send_at(cfg, wait_end + cfg.upsample() * cfg.nfft());
+        wait_ready(commit_at, ready_at);
+        send_pris(cfg, 1, cfg.pri_cycles);
+        wait_swap(ready_at, swap, status);
+        drain();
+        start = frame_start(cfg, seq, reference);
+        if (start > 0) offset = start - longint'(commit_at);
+        else offset = 2 * longint'(cfg.pri_cycles) + cfg.upsample() * cfg.nfft();
+        info($sformatf("wave_after_wait: frame started %0d cycles after the commit (%s), PRI %0d latency %0d",
+                       offset, (start > 0) ? "seen from the delay of a PRI" : "not seen, taken as the wait plus one frame",
+                       seq, latency(seq)));
+
+        // The pause proper: the first PRI comes 16 cycles into the frame, the others PRI_CYCLES apart
+        commit_idle(cfg, commit_at);
+        seq0 = env.in_mon.next_seq;
+        send_at(cfg, commit_at + offset + 16);
+        send_pris(cfg, num_pri - 1, cfg.pri_cycles);
+        wait_ready(commit_at, ready_at);
+        wait_input_done();
+        if (first_pri_from(ready_at) < 0) begin
+          check(0, $sformatf("a PRI starts after READY within the %0d PRIs sent", num_pri));
+        end else begin
+          wait_swap(ready_at, swap, status);
+          check(status[0] && status[2] == slot_new && swap > int'(seq0),
+                $sformatf("slot %0d ACTIVE from PRI %0d, STATUS %08h", slot_new, swap, status));
+        end
+        drain();
+
+        start = frame_start(cfg, seq0, reference);
+        if (start > 0)
+          info($sformatf("wave_after_wait: first PRI after the pause arrived %0d cycles after the frame started",
+                         longint'(env.in_mon.tuser_cycle[seq0]) - start));
+        else
+          info($sformatf("wave_after_wait: first PRI after the pause met no frame before its first channel frame"));
+
+        // Every record out, each PRI within the latency bound plus one frame
+        bound = latency_bound(cfg) + cfg.upsample() * cfg.nfft();
+        worst[mode] = 0;
+        over = 0;
+        for (int s = seq0; s < seq0 + num_pri; s++) begin
+          lat = latency(s);
+          check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
+                $sformatf("PRI %0d: every record out", s));
+          check(lat > 0 && lat <= bound, $sformatf("PRI %0d: TLAST to last output beat %0d cycles, bound %0d", s, lat,
+                                                   bound));
+          if (s > seq0)
+            check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
+                  $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
+          if (lat > worst[mode]) worst[mode] = lat;
+          if (lat > cfg.pri_cycles) over++;
+        end
+        info($sformatf("wave_after_wait: %s mode, TLAST to last output beat at most %0d cycles over %0d PRIs, first PRI %0d, %0d PRIs above PRI_CYCLES %0d",
+                       mode ? "complex" : "real", worst[mode], num_pri, latency(seq0), over, cfg.pri_cycles));
+        expect_no_overrun();
+        expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
+      end
+      info($sformatf("wave_after_wait: worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
+                     worst[0], worst[1], cfg.pri_cycles));
+    endtask
+  endclass
+
+  // Real and complex mode in turn, one register commit per PRI, at the mission's point and at a
+  // configuration whose PRI_CYCLES is the smallest the budget accepts, with the latency side binding
+  class fbk_test_mode_switch extends fbk_feature_test;
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Pending set with the other mode, for the next PRI start
+    task switch_mode(fbk_cfg cfg);
+      bit err;
+      cfg.real_mode = !cfg.real_mode;
+      write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
+      command(CMD_REG_COMMIT, err);
+      check(!err, $sformatf("register commit to %s mode accepted", cfg.real_mode ? "real" : "complex"));
+    endtask
+
+    // One PRI, back from its TUSER beat once the swap it makes is past
+    task next_pri(fbk_cfg cfg, int unsigned spacing, output int unsigned seq);
+      seq = env.in_mon.next_seq;
+      stim.gap_pct = 0;
+      send_pri(stim.make_pri(cfg.n_rec, spacing));
+      while (!env.in_mon.tuser_cycle.exists(seq) || env.in_mon.next_seq == seq) wait_cycles(1);
+      wait_cycles(16);
+    endtask
+
+    // Refused one cycle below the need, accepted at it
+    task commit_at_need(fbk_cfg cfg, fbk_replica replica);
+      bit          err;
+      int unsigned slot;
+      shadow_slot(slot);
+      cfg.pri_cycles = cfg.budget() - 1;
+      write_sizes(cfg);
+      write_regset(cfg);
+      load_replica(replica);
+      command(CMD_WAVE_COMMIT, err);
+      check(err, $sformatf("commit at PRI_CYCLES %0d, one below the need, refused", cfg.pri_cycles));
+      expect_cause(CAUSE_BUDGET);
+      cfg.pri_cycles++;
+      write(REG_SH_PRI_CYC, cfg.pri_cycles);
+      command(CMD_WAVE_COMMIT, err);
+      check(!err, $sformatf("commit at PRI_CYCLES %0d, the need, accepted", cfg.pri_cycles));
+      wait_slot(slot, SLOT_READY);
+    endtask
+
+    task body();
+      fbk_cfg      cfg;
+      fbk_replica  replica;
+      string       point;
+      int unsigned seq;
+      int unsigned seq0;
+      int unsigned num_pri;
+      int unsigned hazard_seq[$];
+      int          early[$];
+      bit          mode_of[int];
+      longint      lat;
+      longint      worst[2];
+      longint      reference[2];
+      int unsigned land;
+
+      if (!$value$plusargs("SWITCH_POINT=%s", point)) point = "mission";
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+      cfg = new();
+      replica = new();
+      if (point == "mission") begin
+        cfg.set(11, 3, 800, 80, 2000);
+        cfg.real_mode = 1;
+        cfg.pri_cycles = 159900;
+        replica = chirp(cfg.l_u);
+        setup_wave(cfg, replica);
+        // The coverage run takes three PRIs
+        if (!$value$plusargs("SWITCH_PRIS=%d", num_pri) || num_pri == 0) num_pri = 10;
+      end else begin
+        // One channel, N_fft 1,024, U 2: the latency side binds in both modes, and the real mode's need
+        // is the larger, so PRI_CYCLES at that need passes every commit of either mode
+        cfg.set(10, 1, 100, 40, 1000, 0, 8'h10);
+        cfg.real_mode = 1;
+        check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+        check(cfg.budget_latency() > cfg.budget_throughput(),
+              $sformatf("latency side binds: %0d against %0d", cfg.budget_latency(), cfg.budget_throughput()));
+        replica = chirp(cfg.l_u);
+        commit_at_need(cfg, replica);
+        num_pri = (point == "hazard") ? 4 : 16;
+      end
+      info($sformatf("mode_switch: %s point, %s, PRI_CYCLES %0d", point, cfg.sprint(), cfg.pri_cycles));
+      stim.randomize_mix(replica, cfg.n_rec);
+
+      // Every PRI exactly PRI_CYCLES after the one before, the mode switched for each
+      seq0 = env.in_mon.next_seq;
+      for (int unsigned k = 0; k < num_pri; k++) begin
+        mode_of[seq0 + k] = cfg.real_mode;
+        next_pri(cfg, cfg.pri_cycles, seq);
+        switch_mode(cfg);
+      end
+
+      // A complex record read just before a real record lands. This cannot happen while TLAST beats are
+      // PRI_CYCLES apart, because the latency side then lets every record leave before the next TLAST,
+      // and not at the mission's point at all, where the spectrum buffer that the next record needs is
+      // held until one more 16,384-word frame has entered the inverse. With one channel the real
+      // record is read about 10 cycles after its TLAST and lands (last bin written) 4,143 + N_fft cycles
+      // after its read. The next PRI's record is read as long after its own TLAST, into the other
+      // buffer, so a complex PRI whose TLAST comes 4,143 + N_fft - early cycles after the real one is
+      // read that many cycles before the real record lands. Negative values read it after.
+      if (point == "hazard") begin
+        early = '{-16, -1, 1, 2, 3, 4, 6, 8, 12, 16, 32, 64, 256, 1024, 4096};
+        land = 4143 + cfg.nfft();
+        foreach (early[i]) begin
+          check(cfg.real_mode, "hazard pair starts with a real PRI");
+          mode_of[env.in_mon.next_seq] = 1;
+          next_pri(cfg, cfg.pri_cycles, seq);
+          hazard_seq.push_back(seq);
+          switch_mode(cfg);
+          mode_of[env.in_mon.next_seq] = 0;
+          next_pri(cfg, land - early[i], seq);
+          switch_mode(cfg);
+        end
+      end
+      wait_input_done();
+      drain();
+
+      // Latency of every PRI, with its mode
+      worst = '{0, 0};
+      reference = '{0, 0};
+      foreach (mode_of[s]) begin
+        lat = latency(s);
+        check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
+              $sformatf("PRI %0d: every record out", s));
+        check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d (%s): TLAST to last output beat %0d cycles, PRI_CYCLES %0d",
+                                                          s, mode_of[s] ? "real" : "complex", lat, cfg.pri_cycles));
+        if (lat > worst[mode_of[s]]) worst[mode_of[s]] = lat;
+        if (s > seq0 && s < seq0 + num_pri) begin
+          check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
+                $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
+          if (lat > reference[mode_of[s]]) reference[mode_of[s]] = lat;
+        end
+      end
+      foreach (hazard_seq[i])
+        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d (TLAST at cycle %0d) latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d latency %0d",
+                       early[i], hazard_seq[i], env.in_mon.tlast_cycle[hazard_seq[i]], latency(hazard_seq[i]),
+                       latency(hazard_seq[i]) - reference[1], hazard_seq[i] + 1, latency(hazard_seq[i] + 1)));
+      info($sformatf("mode_switch: %s point, worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
+                     point, worst[1], worst[0], cfg.pri_cycles));
+      expect_no_overrun();
+    endtask
+  endclass
+
+  // Output backpressure held across PRI boundaries: long runs of TREADY low placed across input PRI
+  // starts and ends, output record ends and the waveform frame, between runs of short random
+  // backpressure, in real and complex mode at a small and a mid size. Every beat is compared, and every
+  // PRI sent either comes out whole or is counted in CNT_OVERRUN.
+  class fbk_test_stall_headroom extends fbk_test_swap_traffic;
+    bit          stalling;
+    bit          computing;
+    int unsigned stalls[6];
+    longint unsigned stalled_cycles;
+    int unsigned pri_beats;
+    bit          committing;
+    longint unsigned commit_at;
+    int unsigned flowing;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Hundreds to tens of thousands of cycles
+    function int unsigned long_stall();
+      case ($urandom_range(3))
+        0, 1: return $urandom_range(999, 100);
+        2: return $urandom_range(9999, 1000);
+        default: return $urandom_range(40000, 10000);
+      endcase
+    endfunction
+
+    // TREADY low for the given cycles, cut short when the test stops stalling. A long hold that starts
+    // with a beat on the output is counted, since it fills the output FIFO while words still arrive.
+    task hold(int unsigned cycles);
+      if (cycles >= 100 && env.out_vif.tvalid) flowing++;
+      env.out_mon.hold_low = 1;
+      for (int unsigned i = 0; i < cycles && stalling; i++) wait_cycles(1);
+      env.out_mon.hold_low = 0;
+      stalled_cycles += cycles;
+    endtask
+
+    // Wait for the given cycle, or give up when the test stops stalling
+    task wait_until(longint unsigned at);
+      while (cycle < at && stalling) wait_cycles(1);
+    endtask
+
+    task stall_loop();
+      int unsigned len;
+      int unsigned kind;
+      longint unsigned due;
+      longint unsigned start;
+      while (stalling) begin
+        kind = (computing && $urandom_range(1)) ? 5 : $urandom_range(4);
+        stalls[kind]++;
+        case (kind)
+          // Short random backpressure
+          0: begin
+            env.out_mon.bp_pct = $urandom_range(60, 5);
+            wait_cycles($urandom_range(4000, 200));
+            env.out_mon.bp_pct = 0;
+          end
+
+          // Across the next input PRI start
+          1: begin
+            start = cycle;
+            while (!env.in_drv.tuser_pending && stalling && cycle - start < 200000) wait_cycles(1);
+            if (env.in_drv.tuser_pending) begin
+              len = long_stall();
+              due = env.in_drv.tuser_due;
+              if (due > len) wait_until(due - $urandom_range(len - 1));
+              hold(len);
+            end
+          end
+
+          // Across the end of the PRI that is coming in
+          2: begin
+            start = cycle;
+            while (!env.in_drv.busy && stalling && cycle - start < 200000) wait_cycles(1);
+            if (env.in_drv.busy) begin
+              len = long_stall();
+              due = env.in_drv.last_start + pri_beats - 1;
+              if (due > len) wait_until(due - $urandom_range(len - 1));
+              hold(len);
+            end
+          end
+
+          // Across the end of an output record, from the cycle after its TLAST beat
+          3: begin
+            start = cycle;
+            forever begin
+              @(negedge env.out_vif.clk_i);
+              if (env.out_vif.tvalid && env.out_vif.tready && env.out_vif.tlast) break;
+              if (!stalling || cycle - start > 200000) break;
+            end
+            hold(long_stall());
+          end
+
+          // TREADY high for single cycles between short holds, which keeps the output FIFO near full
+          4: begin
+            hold($urandom_range(2000, 50));
+            start = cycle;
+            len = $urandom_range(3000, 200);
+            while (cycle - start < len && stalling) begin
+              wait_cycles(1);
+              hold($urandom_range(8, 1));
+            end
+          end
+
+          // While a waveform computation runs, so that the stall meets its frame
+          default: hold(long_stall());
+        endcase
+
+        // Short random backpressure until the next stall, so that the engine can drain
+        if (kind != 0) begin
+          env.out_mon.bp_pct = $urandom_range(30);
+          start = cycle;
+          len = $urandom_range(20000, 500);
+          while (cycle - start < len && stalling) wait_cycles(1);
+          env.out_mon.bp_pct = 0;
+        end
+      end
+    endtask
+
+    // The next configuration into the shadow slot once it is FREE, while PRIs go on
+    task commit_next(fbk_cfg cfg, fbk_replica replica, string name);
+      bit err;
+      committing = 1;
+      wait_shadow_free();
+      clear_ready();
+      commit_wave(cfg, replica, err);
+      commit_at = cycle;
+      check(!err, $sformatf("waveform commit of %s under traffic accepted", name));
+      computing = !err;
+      committing = 0;
+    endtask
+
+    task body();
+      fbk_cfg      cfg[4];
+      fbk_replica  replica[4];
+      string       name[4] = '{"small real", "small complex", "mid real", "mid complex ZMF"};
+      int unsigned count[4] = '{18, 18, 4, 4};
+      int unsigned first_seq[5];
+      int unsigned phase_out;
+      int unsigned spacing;
+      int unsigned seq;
+      int unsigned sent;
+      int unsigned out_pris;
+      bit [31:0]   data;
+
+      cfg[0] = new();
+      cfg[0].set(8, 1, 40, 8, 240);
+      cfg[0].real_mode = 1;
+      cfg[1] = new();
+      cfg[1].set(8, 1, 40, 8, 240);
+      cfg[2] = new();
+      cfg[2].set(10, 2, 300, 20, 950);
+      cfg[2].real_mode = 1;
+      cfg[3] = new();
+      cfg[3].set(10, 2, 300, 20, 950, 1);
+      foreach (cfg[p]) begin
+        cfg[p].pri_cycles = cfg[p].budget();
+        replica[p] = (p % 2) ? random_replica(cfg[p].l_u) : chirp(cfg[p].l_u);
+        check(cfg[p].legal(), $sformatf("%s: %s is legal", name[p], cfg[p].sprint()));
+      end
+
+      write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
+      clear_ready();
+      setup_wave(cfg[0], replica[0]);
+      env.sb.allow_drops = 1;
+      stalling = 1;
+      fork
+        stall_loop();
+      join_none
+
+      // Each configuration's PRIs at the pace of the inverse and forward sides, faster than PRI_CYCLES,
+      // so that frames are in flight at every PRI start. The next configuration is committed three
+      // PRIs before the end, so its frame runs among channel frames under the stalls, and its PRIs
+      // start once the slot is READY.
+      sent = 0;
+      foreach (cfg[p]) begin
+        spacing = cfg[p].budget_throughput();
+        stim.randomize_mix(replica[p], cfg[p].n_rec);
+        pri_beats = cfg[p].n_rec;
+        first_seq[p] = env.in_mon.next_seq;
+        info($sformatf("stall_headroom: %s, %s, PRIs every %0d cycles, PRI_CYCLES %0d", name[p], cfg[p].sprint(),
+                       spacing, cfg[p].pri_cycles));
+        for (int unsigned k = 0; k < count[p] || committing || computing; k++) begin
+          seq = env.in_mon.next_seq;
+          send_pri(stim.make_pri(cfg[p].n_rec, spacing));
+          sent++;
+          while (env.in_mon.next_seq == seq) wait_cycles(1);
+          if (computing) begin
+            foreach (env.irq_rises[i]) if (env.irq_rises[i] > commit_at) computing = 0;
+            if (!computing) info($sformatf("stall_headroom: %s READY", name[p+1]));
+          end
+          if (p < 3 && k == count[p] - 3) begin
+            committing = 1;
+            fork
+              begin
+                automatic int unsigned next = p + 1;
+                commit_next(cfg[next], replica[next], name[next]);
+              end
+            join_none
+          end
+        end
+      end
+      first_seq[4] = env.in_mon.next_seq;
+      wait_input_done();
+      stalling = 0;
+      wait_cycles(8);
+      env.out_mon.hold_low = 0;
+      env.out_mon.bp_pct = 0;
+      drain(.quiet(30000));
+      env.sb.flush_drops();
+
+      // Every PRI out or counted as dropped
+      out_pris = 0;
+      foreach (cfg[p]) begin
+        phase_out = 0;
+        for (int unsigned s = first_seq[p]; s < first_seq[p+1]; s++) if (env.out_mon.seq_beats.exists(s)) phase_out++;
+        info($sformatf("stall_headroom: %s, %0d PRIs sent, %0d out", name[p], first_seq[p+1] - first_seq[p],
+                       phase_out));
+        out_pris += phase_out;
+      end
+      read(REG_CNT_OVERRUN, data);
+      info($sformatf("stall_headroom: %0d PRIs sent, %0d out, %0d dropped (CNT_OVERRUN %0d), %0d records, %0d beats, TREADY held low for %0d cycles",
+                     sent, out_pris, env.sb.dropped_pris, data, env.sb.matched_records, env.sb.matched_beats,
+                     stalled_cycles));
+      info($sformatf("stall_headroom: stalls by kind: random %0d, PRI start %0d, PRI end %0d, record end %0d, near full %0d, frame %0d; %0d long holds started with a beat on the output",
+                     stalls[0], stalls[1], stalls[2], stalls[3], stalls[4], stalls[5], flowing));
+      check(out_pris + env.sb.dropped_pris == sent, "every PRI sent comes out or is dropped");
+      check(data == env.sb.dropped_pris, $sformatf("CNT_OVERRUN %0d counts the %0d PRIs dropped", data,
+                                                   env.sb.dropped_pris));
+      check(out_pris >= sent / 2, "at least half of the PRIs come out");
+      check(flowing >= 10, $sformatf("%0d long holds start with a beat on the output, at least 10", flowing));
+      expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
+    endtask
+  endclass
+
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -2446,6 +3014,9 @@ package fbk_tb_feature_pkg;
     fbk_test_fill_edge        fill_edge;
     fbk_test_counter_saturation counter_saturation;
     fbk_test_wave_gap_latency wave_gap_latency;
+    fbk_test_wave_after_wait  wave_after_wait;
+    fbk_test_mode_switch      mode_switch;
+    fbk_test_stall_headroom   stall_headroom;
     fbk_test_swap_window      swap_window;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
@@ -2464,6 +3035,9 @@ package fbk_tb_feature_pkg;
       "fill_edge": begin fill_edge = new(env); return fill_edge; end
       "wave_gap_latency": begin wave_gap_latency = new(env); return wave_gap_latency; end
       "counter_saturation": begin counter_saturation = new(env); return counter_saturation; end
+      "wave_after_wait": begin wave_after_wait = new(env); return wave_after_wait; end
+      "mode_switch": begin mode_switch = new(env); return mode_switch; end
+      "stall_headroom": begin stall_headroom = new(env); return stall_headroom; end
       "swap_window": begin swap_window = new(env); return swap_window; end
       default: return null;
     endcase
