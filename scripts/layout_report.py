@@ -193,16 +193,18 @@ def table_row(result: dict) -> tuple[str, bool]:
     logic_area, macro_area, _, _ = result["area"]
     times = result["times"]
     area = f"{logic_area:,.0f}" + (f" + {macro_area:,.0f}" if macros else "")
-    time = f"{times['synthesis']} + {times['layout']}"
+    time = f"{times['synthesis']:,} + {times['layout']:,}"
     exit_code = result["equivalence_exit"]
     if exit_code is None:
         equivalence = "not run"
     elif exit_code == 0:
-        equivalence = f"proved, {times['equivalence']} s"
+        equivalence = f"proved, {times['equivalence']:,} s"
     else:
-        equivalence = f"not proved (exit {exit_code}) after {times['equivalence']} s"
+        equivalence = f"not proved (exit {exit_code}) after {times['equivalence']:,} s"
     misses = layout_misses(result)
-    if exit_code != 0:
+    if exit_code is None:
+        misses.append("equivalence not run")
+    elif exit_code != 0:
         misses.append("equivalence not proved")
     cells = [
         f"`{result['top']}`",
