@@ -26,6 +26,9 @@ PNR_SOURCES    = $(if $(filter $(PNR_TOP),$(UNIT)),-f rtl/fbk.f,rtl/fbk_pkg.sv -
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder of the job with its inputs one level down.
 EQ_WALL_S   ?= 3000
+
+# Cycles of rst_ni low before the designs are compared
+EQ_RESET_CYCLES ?= 2
 EQ_LIBS      = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 
 # The flow's own make must not see this make's command line
@@ -112,7 +115,7 @@ pnr-eq:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "reset: {rst_ni: 0}"; \
-	  echo "reset_cycles: 2"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(PNR_CORES)"; \
