@@ -90,15 +90,19 @@ Targets and limits
 Layout
 ------
 
-These come from ``make pnr`` on an earlier state of the RTL, before the
+The two transforms were laid out at full size on the current RTL, before the
+unit reset stages and the other timing changes now in progress. The other
+five units come from ``make pnr`` on an earlier state of the RTL, before the
 register stages on the RAM write paths, the registered ROM index, the APB
-decode register and the waveform start rule. The units have not been laid
-out again since.
+decode register and the waveform start rule, and have not been laid out
+again since.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
+   * - Item
+     - Reason
    * - fbk_ingress setup
      - Setup slack at WC is −319.0 ps on the second attempt (``make pnr-unit
        UNIT=fbk_ingress``), on the path from ``open_nrec_q`` through the
@@ -118,30 +122,45 @@ out again since.
        output budget for 1,147 ps of mux and wire. The first attempt, with a
        2 um macro halo, gave −468.0 ps on the same kind of path, the best
        figure so far. A register stage after the read mux is the likely fix.
-   * - Reduced transforms
-     - ``fbk_fwd`` and ``fbk_inv`` are laid out with ``FBK_REDUCED_SIZE``
-       (256 and 1,024 points) and still hold 78,025 and 70,739 cells, because
-       their short delay lines stay in flops at every size. Their full-size
-       builds (111,684 and 106,563 cells, 47 and 55 macros) have not been
-       laid out.
+   * - Unit reset timing
+     - A unit's ``rst_ni`` now has the port budget of a data input, and the
+       layout report fails a unit on negative recovery or removal slack or
+       on a corner without these figures. Only ``fbk_fwd`` and ``fbk_inv``
+       have been laid out with it. The other five units have no recovery or
+       removal figure yet. The report gives the worst slack only. A count by
+       hand on the routed ``fbk_fwd`` found a recovery check on 999 of its
+       1,998 clear and set pins. The other 999 are the unused pins of the
+       same flops, each tied off by a tie cell.
+   * - fbk_inv routing
+     - The first full-size layout of ``fbk_inv`` (``make pnr-unit
+       UNIT=fbk_inv``) ended with 57 router violations, all on metal 4 at the
+       pin edge of one register file of the record headers, and the final
+       extraction refused the layout for its 6 shorts, so it gave no timing.
+       That macro moved 9 nm routed clean by hand, and the flow now moves
+       every macro to put its pin edge midway between two tracks
+       (``syn/macro_snap.tcl``). The next full-size layout, with every macro
+       moved so, routed clean and met every target. Why the first position
+       failed, while a like macro beside it at almost the same offset routed
+       clean, is not understood, so the move is a rule found on one case and
+       may not hold for other units or for the whole engine.
+   * - Unit reset stages in the proof
+     - A one-flop or two-flop reset stage inside a unit, tried on a copy of
+       ``fbk_sched``, stops the equivalence proof with no answer (exit 2):
+       the checker finds that the stage's flop, which drives the clears, has
+       no partner of its own in the RTL. Other settings of the job that keep
+       the claim did not help, and the one the checker offers drops its
+       guard against pulses on the clears. Until this is solved, every unit
+       with such a stage is expected to fail ``make pnr-unit`` on its proof
+       (see the tools README, Unit reset stages).
    * - Full top
      - ``fbk_top`` has not been laid out, so the nets between the units, the
        reset synchronizer and the reset tree of the whole engine are not
-       timed. At unit level ``rst_ni`` has no input delay and its recovery
-       and removal checks are not timed, and the port budgets of 30% of the
-       period are assumed, not taken from the top.
+       timed, and the port budgets of 30% of the period are assumed, not
+       taken from the top. ``make pnr-top`` holds the settings for a first
+       try and has not been run.
    * - Layout checks
      - Only the router's own DRC is run. No KLayout DRC, no LVS and no
        antenna check beyond the router's have been run on the merged GDS.
-   * - fbk_inv equivalence
-     - The proof of the routed ``fbk_inv`` (reduced size) gave no answer
-       (exit 2), so the unit fails ``make pnr-unit UNIT=fbk_inv`` although
-       its layout meets every target. With the reset held for two cycles the
-       search stopped at its budget after 1,337 s (``EQ_WALL_S=1500``), and
-       an earlier try was stopped after 958 s. Both times 1,331 registers
-       found no partner. The checker suggests letting registers that the
-       reset leaves unset take any value after it, which weakens the claim
-       and has not been tried. The other six units are proved.
    * - Equivalence claim
      - The proofs compare the routed netlist after a reset of two cycles
        with the RTL after its reset, with registers free to be merged or
