@@ -49,8 +49,8 @@ pnr:
 	echo; cat $(PNR_ROOT)/table.md; exit $$status
 
 # Whole engine
-# Not part of make pnr. It takes hours and far more memory than a unit, and
-# its routed netlist is proved in one piece like a unit's.
+# Not part of make pnr. It holds about twice the cells of the two transforms
+# together and 332 macros, and its routed netlist is proved in one piece.
 pnr-top:
 	$(MAKE) --no-print-directory pnr-unit UNIT=$(PNR_TOP) PNR_CORES=$(PNR_TOP_CORES)
 
