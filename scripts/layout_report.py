@@ -185,7 +185,7 @@ TABLE_HEADER = (
 
 
 def slack_pair(pair: tuple[float, float]) -> str:
-    return " / ".join(f"{value:.1f}".replace("-", "\u2212") for value in pair)
+    return " / ".join(f"{value:,.1f}".replace("-", "\u2212") for value in pair)
 
 
 def table_row(result: dict) -> tuple[str, bool]:
