@@ -90,12 +90,13 @@ Targets and limits
 Layout
 ------
 
-The two transforms were laid out at full size on the current RTL, before the
-unit reset stages and the other timing changes now in progress. The other
-five units come from ``make pnr`` on an earlier state of the RTL, before the
-register stages on the RAM write paths, the registered ROM index, the APB
-decode register and the waveform start rule, and have not been laid out
-again since.
+``fbk_sched``, ``fbk_egress``, ``fbk_specmul`` and the two transforms at
+full size were laid out on the current RTL, before the unit reset stages and
+the other timing changes now in progress, and meet every layout target.
+``fbk_ingress`` and ``fbk_wave`` come from ``make pnr`` on an earlier state of
+the RTL, before the register stages on the RAM write paths, the registered
+ROM index, the APB decode register and the waveform start rule, and have not
+been laid out again since.
 
 .. list-table::
    :header-rows: 1
@@ -125,9 +126,10 @@ again since.
    * - Unit reset timing
      - A unit's ``rst_ni`` now has the port budget of a data input, and the
        layout report fails a unit on negative recovery or removal slack or
-       on a corner without these figures. Only ``fbk_fwd`` and ``fbk_inv``
-       have been laid out with it. The other five units have no recovery or
-       removal figure yet. The report gives the worst slack only. A count by
+       on a corner without these figures. Five units have been laid out with
+       it, and all meet recovery and removal, the closest being removal at
+       BC in ``fbk_sched`` (+31.7 ps). ``fbk_ingress`` and ``fbk_wave`` have
+       no recovery or removal figure yet. The report gives the worst slack only. A count by
        hand on the routed ``fbk_fwd`` found a recovery check on 999 of its
        1,998 clear and set pins. The other 999 are the unused pins of the
        same flops, each tied off by a tie cell.
