@@ -90,13 +90,13 @@ Targets and limits
 Layout
 ------
 
-``fbk_sched``, ``fbk_egress``, ``fbk_specmul`` and the two transforms at
-full size were laid out on the current RTL, before the unit reset stages and
-the other timing changes now in progress, and meet every layout target.
-``fbk_ingress`` and ``fbk_wave`` come from ``make pnr`` on an earlier state of
-the RTL, before the register stages on the RAM write paths, the registered
-ROM index, the APB decode register and the waveform start rule, and have not
-been laid out again since.
+Every unit but ``fbk_ingress`` was laid out on the current RTL, before the
+unit reset stages and the other timing changes now in progress, the two
+transforms at full size. All of them but ``fbk_wave`` meet every layout
+target. ``fbk_ingress`` comes from ``make pnr`` on an earlier state of the
+RTL, before the register stages on the RAM write paths, the registered ROM
+index, the APB decode register and the waveform start rule, and has not been
+laid out again since.
 
 .. list-table::
    :header-rows: 1
@@ -116,20 +116,19 @@ been laid out again since.
        attempt, with a 2 um macro halo, still had 18,000 tracks of overflow
        after 20 global route iterations and was stopped.
    * - fbk_wave setup
-     - Setup slack at WC is −479.9 ps (``make pnr-unit UNIT=fbk_wave``) on
-       the path from a replica RAM's row register ``row_q`` through the read
-       mux over the slot's macros to the output ``rep_rd_data_o``. The clock
-       reaches ``row_q`` 646 ps late, which leaves 667 ps of the 1,313 ps
-       output budget for 1,147 ps of mux and wire. The first attempt, with a
-       2 um macro halo, gave −468.0 ps on the same kind of path, the best
-       figure so far. A register stage after the read mux is the likely fix.
+     - Setup slack at WC is −288.0 ps on the current RTL (``make pnr-unit
+       UNIT=fbk_wave``), on the path from a replica RAM's row register
+       ``row_q`` through the read mux over the slot's macros to the output
+       ``rep_rd_data_o``. The older run gave −479.9 ps on the same kind of
+       path, with the clock reaching ``row_q`` 646 ps late. A register stage
+       after the read mux is the likely fix.
    * - Unit reset timing
      - A unit's ``rst_ni`` now has the port budget of a data input, and the
        layout report fails a unit on negative recovery or removal slack or
-       on a corner without these figures. Five units have been laid out with
+       on a corner without these figures. Six units have been laid out with
        it, and all meet recovery and removal, the closest being removal at
-       BC in ``fbk_sched`` (+31.7 ps). ``fbk_ingress`` and ``fbk_wave`` have
-       no recovery or removal figure yet. The report gives the worst slack only. A count by
+       BC in ``fbk_sched`` (+31.7 ps). ``fbk_ingress`` has no recovery or
+       removal figure yet. The report gives the worst slack only. A count by
        hand on the routed ``fbk_fwd`` found a recovery check on 999 of its
        1,998 clear and set pins. The other 999 are the unused pins of the
        same flops, each tied off by a tie cell.
