@@ -140,10 +140,12 @@ laid out again since.
        That macro moved 9 nm routed clean by hand, and the flow now moves
        every macro to put its pin edge midway between two tracks
        (``syn/macro_snap.tcl``). The next full-size layout, with every macro
-       moved so, routed clean and met every target. Why the first position
-       failed, while a like macro beside it at almost the same offset routed
-       clean, is not understood, so the move is a rule found on one case and
-       may not hold for other units or for the whole engine.
+       moved so, routed clean and met every target. The layouts of
+       ``fbk_wave`` (196 macros) and ``fbk_egress`` (2), with their macros
+       moved the same way, routed clean as well. Why the first
+       position failed, while a like macro beside it at almost the same
+       offset routed clean, is not understood, so the move is a rule found on
+       one case and may not hold for the whole engine.
    * - Unit reset stages in the proof
      - A one-flop or two-flop reset stage inside a unit, tried on a copy of
        ``fbk_sched``, stops the equivalence proof with no answer (exit 2):
@@ -152,7 +154,7 @@ laid out again since.
        the claim did not help, and the one the checker offers drops its
        guard against pulses on the clears. Until this is solved, every unit
        with such a stage is expected to fail ``make pnr-unit`` on its proof
-       (see the tools README, Unit reset stages).
+       (*Team tools*, Unit reset stages).
    * - Full top
      - ``fbk_top`` has not been laid out, so the nets between the units, the
        reset synchronizer and the reset tree of the whole engine are not
