@@ -90,13 +90,9 @@ Targets and limits
 Layout
 ------
 
-Every unit but ``fbk_ingress`` was laid out on the current RTL, before the
-unit reset stages and the other timing changes now in progress, the two
-transforms at full size. All of them but ``fbk_wave`` meet every layout
-target. ``fbk_ingress`` comes from ``make pnr`` on an earlier state of the
-RTL, before the register stages on the RAM write paths, the registered ROM
-index, the APB decode register and the waveform start rule, and has not been
-laid out again since.
+Every unit was laid out on the current RTL, before the unit reset stages and
+the other timing changes now in progress, the two transforms at full size.
+All of them but ``fbk_ingress`` and ``fbk_wave`` meet every layout target.
 
 .. list-table::
    :header-rows: 1
@@ -105,16 +101,10 @@ laid out again since.
    * - Item
      - Reason
    * - fbk_ingress setup
-     - Setup slack at WC is −319.0 ps on the second attempt (``make pnr-unit
-       UNIT=fbk_ingress``), on the path from ``open_nrec_q`` through the
-       event logic to the output ``evt_o``. The clock reaches the launching
-       flop 600.7 ps late through a 13-level tree across a die of 32 RAM
-       macros (230,000 um²). The output budget is 1,313 ps from the ideal
-       clock (70% of the period), which leaves 712 ps for 1,031 ps of logic
-       and wire. A registered ``evt_o``, or port budgets that count the clock
-       latency of the receiving unit, are the likely fixes. The first
-       attempt, with a 2 um macro halo, still had 18,000 tracks of overflow
-       after 20 global route iterations and was stopped.
+     - Setup slack at WC is −68.8 ps on the current RTL (``make pnr-unit
+       UNIT=fbk_ingress``), on the path from the input ``s_axis_tdata_i``
+       to the magnitude register ``beat_re_mag_q``. The older run missed by
+       319.0 ps on the output ``evt_o``, which now meets.
    * - fbk_wave setup
      - Setup slack at WC is −288.0 ps on the current RTL (``make pnr-unit
        UNIT=fbk_wave``), on the path from a replica RAM's row register
@@ -125,10 +115,9 @@ laid out again since.
    * - Unit reset timing
      - A unit's ``rst_ni`` now has the port budget of a data input, and the
        layout report fails a unit on negative recovery or removal slack or
-       on a corner without these figures. Six units have been laid out with
-       it, and all meet recovery and removal, the closest being removal at
-       BC in ``fbk_sched`` (+31.7 ps). ``fbk_ingress`` has no recovery or
-       removal figure yet. The report gives the worst slack only. A count by
+       on a corner without these figures. All seven units have been laid
+       out with it, and all meet recovery and removal, the closest being
+       removal at BC in ``fbk_sched`` (+31.7 ps). The report gives the worst slack only. A count by
        hand on the routed ``fbk_fwd`` found a recovery check on 999 of its
        1,998 clear and set pins. The other 999 are the unused pins of the
        same flops, each tied off by a tie cell.

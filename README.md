@@ -101,7 +101,7 @@ top has not been laid out.
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
 | 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
-| 533 MHz in ASAP7, routed, WC and BC corners | met by 5 of the 6 units laid out on the current RTL, the transforms at full size, reset recovery and removal included. fbk_wave misses setup at WC by 288.0 ps on the current RTL, and the older run of fbk_ingress by 319.0 ps (table below) | `make pnr` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met by 5 of 7 units, the transforms at full size, reset recovery and removal included. fbk_wave misses setup at WC by 288.0 ps and fbk_ingress by 68.8 ps (table below) | `make pnr` |
 | Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (95,581 checks, 1,074,552 cycles) and no_active seed 1 (2,314 checks, 119,763 cycles), 40 min for both on a loaded machine | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,388,626 clock edges of both runs | `make gls` |
@@ -117,12 +117,8 @@ corner. Slack is in ps, area is that of the standard cells and of the RAM
 macros in um², and time is synthesis plus layout in seconds. Every unit is
 laid out at full size.
 
-Every row but `fbk_ingress` was taken on the current RTL, before the unit
-reset stages, on a machine busy with other jobs, which stretched the times.
-The `fbk_ingress` row is older. It was taken on the RTL before its last
-timing changes (register stages on the RAM write paths, registered ROM index
-and APB decode) and the waveform start rule, when a unit's `rst_ni` had no
-input delay, so it has no recovery or removal figure. The `fbk_inv` row
+Every row was taken on the current RTL, before the unit reset stages, on a
+machine busy with other jobs, which stretched the times. The `fbk_inv` row
 is its second full-size run. The first ended with 57 router violations
 beside one macro, which led to the macro move described in
 [syn/README.rst](syn/README.rst).
@@ -130,15 +126,16 @@ beside one macro, which led to the macro move described in
 | Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `fbk_sched` | 411.6 / 27.6 | 921.6 / 18.0 | 1,071.5 / 43.9 | 1,217.1 / 31.7 | 10,879 | 0 | 1,655 | 11,459 of 11,459, 0 | 6 + 105 | proved, 9 s | pass | `make pnr-unit UNIT=fbk_sched` |
-| `fbk_ingress` | −319.0 / 46.0 | 351.4 / 36.3 | not timed | not timed | 30,217 | 32 | 3,505 + 89,376 | 38,840 of 38,840, 0 | 6 + 758 | proved, 8 s | setup slack −319.0 ps at WC | `make pnr-unit UNIT=fbk_ingress` |
+| `fbk_ingress` | −68.8 / 26.9 | 438.2 / 28.2 | 853.3 / 189.8 | 1,127.3 / 75.1 | 29,834 | 32 | 3,446 + 89,376 | 38,457 of 38,457, 0 | 8 + 439 | proved, 12 s | setup slack -68.8 ps at WC | `make pnr-unit UNIT=fbk_ingress` |
 | `fbk_egress` | 93.7 / 59.2 | 440.9 / 26.1 | 1,077.0 / 72.4 | 1,209.6 / 50.5 | 14,816 | 2 | 1,994 + 562 | 16,229 of 16,229, 0 | 5 + 125 | proved, 21 s | pass | `make pnr-unit UNIT=fbk_egress` |
 | `fbk_wave` | −288.0 / 48.0 | 358.3 / 9.4 | 187.1 / 264.8 | 789.0 / 106.4 | 43,674 | 196 | 5,280 + 114,670 | 52,661 of 52,661, 0 | 14 + 537 | proved, 26 s | setup slack -288.0 ps at WC | `make pnr-unit UNIT=fbk_wave` |
 | `fbk_specmul` | 154.6 / 42.5 | 500.6 / 23.6 | 1,098.6 / 58.3 | 1,227.6 / 36.4 | 29,954 | 0 | 4,046 | 33,755 of 33,755, 0 | 13 + 255 | proved, 70 s | pass | `make pnr-unit UNIT=fbk_specmul` |
 | `fbk_inv` | 77.4 / 40.2 | 763.1 / 26.3 | 288.6 / 308.8 | 840.3 / 155.7 | 137,755 | 55 | 17,648 + 46,365 | 151,535 of 151,535, 0 | 196 + 1,202 | proved, 114 s | pass | `make pnr-unit UNIT=fbk_inv` |
 | `fbk_fwd` | 109.2 / 36.3 | 733.5 / 13.8 | 510.0 / 340.5 | 961.4 / 171.1 | 126,124 | 47 | 17,482 + 33,421 | 138,756 of 138,756, 0 | 197 + 2,058 | proved, 230 s | pass | `make pnr-unit UNIT=fbk_fwd` |
 
-The two timing misses are paths from a register to an output port, where the
-clock reaches the launching flop late through the tree of a large macro die. They, the routing of `fbk_inv` and the proofs with unit
+The two timing misses are a path from a register to an output port in
+`fbk_wave` and a path from an input port to a register in `fbk_ingress`, both
+across a large macro die. They, the routing of `fbk_inv` and the proofs with unit
 reset stages are described in [doc/known_issues.rst](doc/known_issues.rst).
 
 The RTL is about 9,700 lines (the generated twiddle table aside), the
