@@ -26,6 +26,9 @@ PNR_SOURCES    = $(if $(filter $(PNR_TOP),$(UNIT)),-f rtl/fbk.f,rtl/fbk_pkg.sv -
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder of the job with its inputs one level down.
 EQ_WALL_S   ?= 3000
+
+# Cycles of rst_ni low before the designs are compared
+EQ_RESET_CYCLES ?= 2
 EQ_LIBS      = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 
 # The flow's own make must not see this make's command line
@@ -46,8 +49,8 @@ pnr:
 	echo; cat $(PNR_ROOT)/table.md; exit $$status
 
 # Whole engine
-# Not part of make pnr. It takes hours and far more memory than a unit, and
-# its routed netlist is proved in one piece like a unit's.
+# Not part of make pnr. It holds about twice the cells of the two transforms
+# together and 332 macros, and its routed netlist is proved in one piece.
 pnr-top:
 	$(MAKE) --no-print-directory pnr-unit UNIT=$(PNR_TOP) PNR_CORES=$(PNR_TOP_CORES)
 
@@ -112,7 +115,7 @@ pnr-eq:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "reset: {rst_ni: 0}"; \
-	  echo "reset_cycles: 2"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(PNR_CORES)"; \
