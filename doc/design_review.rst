@@ -157,9 +157,11 @@ Findings
 Later findings
 --------------
 
-Two faults were found after the design had been built, one by reading the
-budget check against the requirements and one by a probe run of the
-mission's point. Both changed the design, so they are kept in the same form.
+The faults below were found after the design had been built: by reading the
+budget check against the requirements, by probe runs of the mission's point,
+by unit layouts and synthesis timing, and by reading the RTL and the interface
+document against each other. Each one changed the design or its
+specification, so they are kept in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -190,3 +192,65 @@ mission's point. Both changed the design, so they are kept in the same form.
      - The frame starts only back to back with a PRI's last channel frame,
        or after waiting 2·PRI_CYCLES.
      - wave_gap_latency, mission_latency, overload_wave
+   * - R9
+     - In the unit layouts the clock reached the launching flops about
+       600 ps late across a die of RAM macros, and unit outputs behind logic
+       missed setup: ``evt_o`` of the ingress by 319.0 ps and the replica read
+       data of the waveform unit by 479.9 ps at WC.
+     - Major
+     - The ingress events, the replica, gain and fold read data of the
+       waveform unit and the spectrum read data leave their unit from a
+       register. Each consumer takes the data one cycle later, and the
+       latency side of the budget counts the extra cycles.
+     - make pnr, every test of make test, tb_fwd (two-cycle spectrum read)
+   * - R10
+     - ``adv`` left egress from one register and drove every enable of the
+       stall domain, including the write enables of the inverse's delay
+       lines, and missed by 147.0 ps before buffering.
+     - Minor
+     - A root register in egress and one register level of leaves in every
+       unit, with copies per group of loads. The egress FIFO headroom counts
+       the extra level (IN_FLIGHT).
+     - stall_headroom, stall_pri, backpressure; a copy with IN_FLIGHT one
+       word short fails stall_headroom seeds 1 and 2 on ``a_headroom`` and
+       ``a_fifo_no_overflow``
+   * - R11
+     - The synchronized reset left the top's synchronizer and reached every
+       control register of the engine, and a unit's ``rst_ni`` had no input
+       delay in its layout, so recovery and removal were timed nowhere. The
+       request enables of the RAM wrapper had no reset at all.
+     - Major
+     - A one-flop reset stage in every unit, of the same depth everywhere,
+       so that every unit leaves reset in the same cycle, three cycles after
+       ``rst_ni`` rises. The unit layouts give ``rst_ni`` an input delay and
+       time recovery and removal. The RAM wrapper resets its enables.
+     - reset_ports, reset_traffic, port_edges, make pnr (recovery and
+       removal), make gls
+   * - R12
+     - The interface did not fix which PRI takes a newly READY slot. A
+       TUSER beat one cycle before ``irq_o`` showed SHADOW_READY already
+       switched, while the model switched from the cycle of the rise.
+     - Minor
+     - The interface states the swap window, the lag of STATUS, PRI_SEQ and
+       the ACT registers, and the event timing of every interrupt cause and
+       counter, and the model follows it exactly.
+     - swap_window (TUSER beats at −3 to +3 cycles), swap_traffic,
+       irq_causes
+   * - R13
+     - A waveform frame that has waited 2·PRI_CYCLES starts at the next
+       frame boundary. When the stream resumes just as it starts, the next
+       PRI waits for the frame.
+     - Minor
+     - None. No record drops and the PRIs after it return within
+       PRI_CYCLES. The latency of that PRI is listed in the known issues.
+     - wave_after_wait (mission's point, both modes, 16 PRIs)
+   * - R14
+     - A complex record read just before a real record lands makes the
+       split pass of the real record wait for it, about N_fft + 4,143
+       cycles instead of the N_fft that the latency side adds.
+     - Minor
+     - None in the design. The case needs TLAST beats closer than
+       PRI_CYCLES, which the latency side excludes, and covering it would
+       refuse the mission's point. Listed in the known issues.
+     - mode_switch seeds 1 and 2 (within the premise), seed 3 (outside it,
+       a known failure)
