@@ -226,22 +226,20 @@ def proof_scripts(config, row, files):
             "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
             "equiv_simple -undef", "equiv_induct -undef", "equiv_status -assert", ""])
     if method == "reset_miter":
-        # Both copies start from reset (registers without one at zero) and every
-        # register but the listed ones must stay equal. The RAM black boxes
-        # become ports, so their inputs are compared and their outputs shared.
+        # Both copies start in reset and every register but the listed ones
+        # must stay equal. The RAM black boxes become ports, so their inputs
+        # are compared and their outputs shared.
         exclude = config.get("exclude", "").split()
         sides = []
         for side in ("gold", "gate"):
-            sides += [read_side(side, top, files), f"expose -evert {top}",
-                      f"sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w {top}",
-                      f"setundef -init -zero {top}", f"rename {top} {side}",
+            sides += [read_side(side, top, files), *reset_state(top), f"rename {top} {side}",
                       f"design -stash {side}"]
-        keep = " ".join(f"gold/{n} gate/{n}" for n in exclude)
         script = sides + ["design -copy-from gold -as gold gold",
                           "design -copy-from gate -as gate gate",
                           "expose -dff -shared gold gate"]
-        if keep:
-            script.append(f"delete -port {keep}")
+        for name in exclude:
+            script += [f"select -assert-count 1 gold/{name}", f"select -assert-count 1 gate/{name}",
+                       f"delete -port gold/{name} gate/{name}"]
         script += ["miter -equiv -flatten -make_assert gold gate miter", "hierarchy -top miter"]
         return "sby", sby_text(config, script)
     if method == "miter":
@@ -257,6 +255,23 @@ def proof_scripts(config, row, files):
         # which must be the same file. Its command comes from the Makefile.
         return "ref", None
     raise ValueError(f"unknown proof method {method}")
+
+
+def reset_state(top):
+    """Yosys commands that leave a unit in the state its reset gives it."""
+    return [
+        # Bits that optimisation left without a driver, such as an unused field
+        # of a register, are tied to zero. Otherwise the solver picks each copy's
+        # bits on its own and the miter fails on them at once.
+        f"setundef -undriven -zero {top}/w:*",
+        f"expose -evert {top}",
+        # rst_ni stays low over two rising edges and at the end, so the unit's
+        # own reset stage still holds it. With a reset as long as the run, the
+        # simulator releases it on the last edge and the copies leave reset
+        # before the proof starts.
+        f"sim -clock clk_i -resetn rst_ni -rstlen 3 -n 2 -zinit -w {top}",
+        f"setundef -init -zero {top}",
+    ]
 
 
 def sby_text(config, script):
