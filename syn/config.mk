@@ -43,6 +43,16 @@ export MACRO_PLACE_HALO ?= 10 10
 # Macro pin edges midway between the routing tracks, see the script
 export POST_MACRO_PLACE_TCL = $(FBK_ROOT)/syn/macro_snap.tcl
 
+# Setup margin of the waveform unit
+# Its clock reaches the flops about 550 ps late at WC, so every input path
+# needs that much delay for hold, and the hold buffers share nets with the
+# long table-port enables. With no margin the repair left 3.8 ps of setup
+# slack after the clock tree, and the routed wires then cost 27 ps. A margin
+# of 60 ps keeps both repairs that far from the limit.
+ifeq ($(DESIGN_NAME),fbk_wave)
+  export SETUP_SLACK_MARGIN = 60
+endif
+
 # Whole engine
 # The top holds about 295,000 cells and 332 macros. Its core is drawn larger
 # and less dense than a unit's, to leave channels between the macro columns,
