@@ -7,4 +7,5 @@ dv/tb/fbk_axi_w_if.sv
 dv/tb/fbk_tb_pkg.sv
 dv/tb/fbk_tb_feature_pkg.sv
 dv/tb/fbk_tb_cover_pkg.sv
+dv/tb/fbk_tb_soak_pkg.sv
 dv/tb/tb_top.sv

@@ -7,6 +7,7 @@ module tb_top;
   import fbk_tb_pkg::*;
   import fbk_tb_feature_pkg::*;
   import fbk_tb_cover_pkg::*;
+  import fbk_tb_soak_pkg::*;
 
   // 533 MHz
   localparam realtime HALF_PERIOD = 0.938ns;
@@ -84,6 +85,7 @@ module tb_top;
     test = create_test(name, env);
     if (test == null) test = create_feature_test(name, env);
     if (test == null) test = create_cover_test(name, env);
+    if (test == null) test = create_soak_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("test %s, watchdog at %0d cycles", name, env.watchdog);
     // The test's own reset must come after the reset edge at 1 ps. Verilator merges assignments of one
