@@ -230,6 +230,16 @@ Verification gaps
        takes from a TUSER beat to its swap decision, so a TUSER beat within a
        cycle or two of READY can be predicted at the wrong PRI. No run has
        been seen to hit that window, and no test aims at it.
+   * - Interrupt timing in the soak
+     - random_soak compares ``irq_o`` with the model and fails only on a
+       difference that lasts three cycles. The model raises SWAP_DONE in the
+       cycle of the TUSER beat and COMMIT_REFUSED in the cycle in which the
+       refused CMD access completes. The engine sets SWAP_DONE one cycle
+       later and COMMIT_REFUSED one cycle earlier, and the interface does not
+       say which cycle is the event's in either case. Such differences are
+       counted and printed instead (two or three per seed in seeds 1 and 2),
+       so any other fault of ``irq_o`` that lasts one or two cycles would be
+       missed in the same way.
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist, without delays and from X only. The netlist

@@ -133,6 +133,9 @@ port_edges          APB setup phase in the last cycle of reset, W1C clear of
 count_both          A PRI start in the cycle a record of the same slot leaves
                     egress, swept in single cycles around it
 zmf_stall           ZMF blind-range gains under 60% output backpressure
+random_soak         Random register sets committed under traffic, with refused
+                    commits, swaps, aborts, stalls, framing errors, overruns
+                    and resets, and every started PRI accounted for
 ==================  ===========================================================
 
 The cases cover accuracy at every N_fft and U with strong, noise-only and
@@ -141,6 +144,67 @@ MF, ZMF and UMF, the tutorial's N = 500, M = 80 example at U = 1 and U = 8,
 real mode with the real and complex equivalence, and the blind-range gain
 table computed from the tutorial's gain definition. Each case directory was
 written by ``dv/pymodel/gen_cases.py`` and says so.
+
+random_soak runs 24 groups of PRIs on each of seeds 1 to 5. Each group draws
+a register set with ``randomize()``: the mode, the window, M, N_rec, the
+channel mask, the noise gate and a PRI_CYCLES at the compute budget or up to
+half above it. A waveform group also draws new sizes (N_fft from 256 to
+2,048, mostly up to 1,024, U from 1 to 8 and U·N_fft up to 8,192), loads a
+new replica and gain table while PRIs run and makes a waveform commit. Any
+other group makes a register commit on the active slot's sizes. The commit
+comes in the middle of an input PRI or in the gap between two. A group can
+also try copies that COMMIT must refuse: one cycle or more below the budget,
+an empty mask, M or N_rec out of range, a fill or gain-table shortfall, a
+replica loaded in part, a commit while one is pending, and a waveform commit
+into the retired slot while its records are still in flight. Each cause is
+checked against the model's rule as well as against the engine. Around the
+commit a group can abort it, hold the output low while records are due until
+the next PRI has started, send stray beats and short, long and unterminated
+PRIs, send PRIs far faster than PRI_CYCLES, or reset the block in
+mid-traffic. After a reset an input beat, a table burst, an APB setup phase
+and a ready output all meet the first cycle the interface allows.
+
+READY comes after the waveform frame, which follows the last channel frame
+of a PRI, so with PRIs PRI_CYCLES apart the records before a swap have
+usually left egress. A waveform group therefore mostly starts one PRI early,
+while the computation runs, and the swap PRI early again, into that PRI's
+output. The first nine groups each force one of the features in a shuffled
+order, and the run fails if any of them did not come up, a swap with old
+records in flight among them.
+
+Every output beat, register read and table response is scored by the class
+model, as in the other tests. A background process reads random registers
+and clears random interrupt bits during traffic, and ``irq_o`` is compared
+with the model in every cycle in which the model knows the timing of every
+enabled cause. It fails when the two differ for three cycles in a row.
+Shorter differences are counted and printed, because the model places
+SWAP_DONE in the cycle of the TUSER beat, which the engine sets a cycle
+later, and COMMIT_REFUSED in the cycle the refused access completes, which
+the engine sets a cycle earlier.
+
+At the end of every group the output is drained and the test checks that
+the PRIs started since the last reset equal the accepted ones plus
+CNT_OVERRUN and CNT_INACT, that each channel has one record out for every
+accepted PRI that enabled it, that CNT_RECORDS equals the records out and
+that the noise registers hold the model's estimates. A group without a
+waveform commit, a stall, an injected error, a reset or more than 5%
+backpressure must drop no PRI.
+
+The test keeps to the model's timing rules (Models, above). SHADOW_READY is
+the only enabled cause from a waveform commit until its swap, so ``irq_o``
+gives the model the cycle of READY. A slot is loaded or committed again only
+after STATUS has shown it FREE. Noise registers are read exactly only after
+the output has drained, and during traffic only while every record in flight
+has at least 64 bins. NOISE_READY is never enabled, because the overrun drops
+that the test provokes would mislead the model's publish tracking. Note that
+CNT_RECORDS counts a record once its whole frame of U·N_fft bins has left
+egress, up to U·(N_fft − N_rec) cycles after its last beat, so the check
+polls it. ``+SOAK_GROUPS`` sets the number of groups.
+
+The five runs took 4.9 to 5.7 million cycles and started 676 PRIs in all,
+of which 520 were accepted. ``make test-sim`` ran seeds 1 and 2 one after
+the other in 3 min 24 s, seeds 3 and 4 side by side in 2 min 49 s and seed 5
+in 1 min 16 s, on a machine shared with other jobs.
 
 Coverage
 --------
