@@ -118,7 +118,6 @@ package fbk_tb_soak_pkg;
     bit          paused;
     bit          reader_busy;
     bit          feeding;
-    bit          wave_watch;
     int unsigned feed_left;
     bit          feed_until_swap;
     int unsigned inject_framing;
@@ -163,7 +162,6 @@ package fbk_tb_soak_pkg;
     // Per-group notes for the summary line
     string       g_commit;
     string       g_refused;
-    int unsigned g_drops;
 
     function new(fbk_env env);
       super.new(env, 60_000_000);
@@ -648,7 +646,6 @@ package fbk_tb_soak_pkg;
       feed_left++;
       wait_shadow_free();
       shadow_slot(slot);
-      wave_watch = 1;
       write(REG_IRQ_ENABLE, 32'd1 << IRQ_SHADOW_READY);
       write(REG_IRQ_STATUS, 32'd1 << IRQ_SHADOW_READY);
       read(REG_IRQ_STATUS, data);
@@ -684,10 +681,7 @@ package fbk_tb_soak_pkg;
       commit_at = cycle;
       command(CMD_WAVE_COMMIT, err);
       check(!err, $sformatf("waveform commit of %s at PRI_CYCLES %0d accepted", cfg.sprint(), cfg.pri_cycles));
-      if (err) begin
-        wave_watch = 0;
-        return;
-      end
+      if (err) return;
       t_wave_ok++;
       g_commit = plan.in_burst ? "waveform in a PRI" : "waveform between PRIs";
       feed_until_swap = 1;
@@ -727,7 +721,6 @@ package fbk_tb_soak_pkg;
         g_commit = $sformatf("%s, aborted %0d cycles on, slot %0d then state %0d", g_commit, start - commit_at, slot,
                              slot_state(status, slot));
         feed_until_swap = 0;
-        wave_watch = 0;
         return;
       end
 
@@ -749,7 +742,6 @@ package fbk_tb_soak_pkg;
       wait_ready(commit_at, ready_at);
       if (ready_at == 0) begin
         feed_until_swap = 0;
-        wave_watch = 0;
         return;
       end
       if (rushed && first_pri_from(ready_at) < 0) begin
@@ -768,7 +760,6 @@ package fbk_tb_soak_pkg;
         seq = first_pri_from(ready_at);
       end
       feed_until_swap = 0;
-      wave_watch = 0;
       if (seq < 0) begin
         check(0, "a PRI starts after READY");
         return;
@@ -897,7 +888,6 @@ package fbk_tb_soak_pkg;
       feature_hits[FEAT_RESET]++;
       feed_left = 0;
       feed_until_swap = 0;
-      wave_watch = 0;
       paused = 0;
     endtask
 
@@ -1056,7 +1046,6 @@ package fbk_tb_soak_pkg;
       if (cfg.pri_cycles == cfg.budget()) t_edge_commits++;
       g_commit = "none";
       g_refused = "";
-      g_drops = env.model.overrun_known;
       swap_seq = -1;
       clean = !wave && !plan.stall && !plan.framing && !plan.overrun && !plan.reset && plan.bp_pct <= 5;
       if (clean) t_clean_groups++;
