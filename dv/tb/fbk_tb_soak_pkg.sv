@@ -992,7 +992,7 @@ package fbk_tb_soak_pkg;
       end
     endtask
 
-    // Group plan: one feature forced from a shuffled list until every one has come up, the rest at random
+    // Group plan: the given feature forced, the rest at random
     function soak_plan_t make_plan(int forced);
       soak_plan_t plan;
       plan.wave = $urandom_range(99) < 45;
@@ -1121,6 +1121,7 @@ package fbk_tb_soak_pkg;
     task body();
       soak_plan_t  plan;
       int          order[$];
+      int          forced;
       bit [31:0]   value[9];
       if (!$value$plusargs("SOAK_GROUPS=%d", num_groups) || num_groups == 0) num_groups = 24;
       for (int f = 0; f < SOAK_FEATURES; f++) order.push_back(f);
@@ -1134,8 +1135,15 @@ package fbk_tb_soak_pkg;
         feeder();
       join_none
 
+      // Each group forces the first feature of the shuffled list that has not come up yet
       for (int g = 0; g < num_groups; g++) begin
-        plan = make_plan((g < order.size()) ? order[g] : -1);
+        forced = -1;
+        foreach (order[i])
+          if (feature_hits[order[i]] == 0) begin
+            forced = order[i];
+            break;
+          end
+        plan = make_plan(forced);
         run_group(g, plan);
       end
 
