@@ -819,6 +819,9 @@ package fbk_model_pkg;
         base += pris[i].beats;
       end
       rec_lo = (rec_lo > 0) ? rec_lo - 1 : 0;
+
+      // A PRI is dropped for lack of a bank at its start, before it closes and joins pris
+      if (pri_open && pri_accepted) unconfirmed++;
     endfunction
 
     // Noise estimates
