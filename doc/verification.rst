@@ -168,9 +168,9 @@ READY comes after the waveform frame, which follows the last channel frame
 of a PRI, so with PRIs PRI_CYCLES apart the records before a swap have
 usually left egress. A waveform group therefore mostly starts one PRI early,
 while the computation runs, and the swap PRI early again, into that PRI's
-output. The first nine groups each force one of the features in a shuffled
-order, and the run fails if any of them did not come up, a swap with old
-records in flight among them.
+output. Each group forces the first feature of a shuffled list that has not
+come up yet, until all have, and the run fails if any of them did not come
+up, a swap with old records in flight among them.
 
 Every output beat, register read and table response is scored by the class
 model, as in the other tests. A background process reads random registers
@@ -201,10 +201,10 @@ CNT_RECORDS counts a record once its whole frame of U·N_fft bins has left
 egress, up to U·(N_fft − N_rec) cycles after its last beat, so the check
 polls it. ``+SOAK_GROUPS`` sets the number of groups.
 
-The five runs took 4.9 to 5.7 million cycles and started 676 PRIs in all,
-of which 520 were accepted. ``make test-sim`` ran seeds 1 and 2 one after
-the other in 3 min 24 s, seeds 3 and 4 side by side in 2 min 49 s and seed 5
-in 1 min 16 s, on a machine shared with other jobs.
+The five runs took 4.6 to 6.2 million cycles and started 642 PRIs in all,
+of which 545 were accepted. ``make test-sim`` ran all five in 4 min 8 s with
+2 jobs on a machine shared with other jobs, and the longest, seed 5, took
+1 min 43 s alone.
 
 Coverage
 --------
@@ -227,7 +227,7 @@ over ``rtl/`` without the RAM models and the generated twiddle table, which
 ``dv/coverage/coverage.vlt`` leaves out of the build. Every other exclusion
 is a line of ``dv/coverage/exclusions.txt`` with its reason.
 
-Four runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
+Nine runs are shortened under coverage only, by ``dv/coverage/overrides.txt``.
 mission_latency seeds 1 and 2 run 24 and 64 PRIs of 159,900 cycles in ``make
 test``, and under coverage both run 2 latency PRIs per mode and 2 PRIs under
 5% backpressure (``+PRIS=2 +LATENCY_PRIS=1``). This reaches the same real and
@@ -237,8 +237,15 @@ PRIs. wave_gap_latency keeps only its commit late in the gap, with 5 PRIs
 instead of 11 (``+WAVE_POINTS=1``), and budget_latency measures one PRI per
 sweep point instead of three (``+BUDGET_PRIS=1``). Both keep every check of
 their commits, swaps and latencies, and both shortened forms were run under
-the simulator and passed. The evaluation code is compiled at -O1 in small files, and the
-constructor and initial code stays at -O0.
+the simulator and passed. random_soak runs 12 of its 24 groups on each seed
+(``+SOAK_GROUPS=12``). Its groups force each feature until it has come up, so
+the shortened runs still reach every feature and check. A full run of seed 1
+took 667 s under coverage with one job on a shared machine, and the five
+shortened runs took 301 to 458 s each with 2 jobs and passed with no
+assertion fired (``make coverage ONLY='^tb\.random_soak\.'``). On their own
+they reached 92.0% of RTL lines and 98.2% of branches. The evaluation
+code is compiled at -O1 in small files, and the constructor and initial code
+stays at -O0.
 
 Two faults that showed only under Verilator were fixed at their cause. A
 ``$past`` inside a generate loop shares one sampling register between the
