@@ -237,9 +237,10 @@ Verification gaps
        refused CMD access completes. The engine sets SWAP_DONE one cycle
        later and COMMIT_REFUSED one cycle earlier, and the interface does not
        say which cycle is the event's in either case. Such differences are
-       counted and printed instead (two or three per seed in seeds 1 and 2),
-       so any other fault of ``irq_o`` that lasts one or two cycles would be
-       missed in the same way.
+       counted and printed instead. The five runs of ``make test-sim`` showed
+       12 of them, one to four per seed, each of one of these two kinds. Any
+       other fault of ``irq_o`` that lasts one or two cycles would be missed
+       in the same way.
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist, without delays and from X only. The netlist
