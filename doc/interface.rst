@@ -268,6 +268,13 @@ handshake. A write of SH_NFFT, SH_U or SH_LU is refused when the shadow slot is
 not FREE in its first access cycle, and then sets REFUSED_WRITE and counts at
 the edge that completes the access.
 
+A refused commit sets COMMIT_REFUSED and CAUSE at the edge before the one that
+completes its CMD access, so IRQ_STATUS and ``irq_o`` already show them in
+the cycle in which PREADY is high. CNT_RECORDS counts a record once its whole
+inverse frame of U·N_fft words has passed egress, which is up to
+U·(N_fft − N_rec) cycles after the record's last output beat without
+backpressure.
+
 The slot that a swap retires is RETIRED from edge t + 1. It turns FREE at the
 edge after the first cycle that finds it RETIRED with no record in flight. If
 none of its records is in flight at the swap, it is FREE from edge t + 2, so a
@@ -341,7 +348,8 @@ port. An APB access takes that cycle as its setup phase, even when the master
 held PSEL and PENABLE through the release, and then has the normal wait state,
 so such an access completes in the third cycle after the release. Reset
 clears both slots to FREE, the active and pending sets, every
-counter, the PRI sequence number, IRQ_STATUS and IRQ_ENABLE. The shadow
+counter, the PRI sequence number, the noise estimates, IRQ_STATUS and
+IRQ_ENABLE. The shadow
 registers reset to zero. The table master and the stream consumer must be
 reset with the block or drained before ``rst_ni`` is asserted, because W beats
 left from a cut burst would otherwise be taken as the data of the next burst.
