@@ -14,6 +14,34 @@ module fbk_rst_sync #(
 
   logic [STAGES-1:0] sync_q;
 
+`ifdef FBK_SYNC_CELLS
+  // Library flops, defined by the layout flow for synthesis and for its
+  // equivalence reference. The checker pairs a flop that drives clears only
+  // with a library flop of the reference, never with an inferred register,
+  // so we place the cells by hand. The cell stores D and has only an
+  // inverted output. Simulation and lint take the plain registers below.
+  logic [STAGES-1:0] sync_qn;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic data;
+
+    if (stage == 0) begin : g_first
+      assign data = 1'b1;
+    end else begin : g_next
+      assign data = sync_q[stage-1];
+    end
+
+    DFFASRHQNx1_ASAP7_75t_R u_flop (
+        .CLK   (clk_i),
+        .D     (data),
+        .RESETN(rst_ni),
+        .SETN  (1'b1),
+        .QN    (sync_qn[stage])
+    );
+  end
+
+  assign sync_q = ~sync_qn;
+`else
   if (STAGES > 1) begin : g_chain
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) sync_q <= '0;
@@ -27,6 +55,7 @@ module fbk_rst_sync #(
       else sync_q <= 1'b1;
     end
   end
+`endif
 
   assign rst_no = sync_q[STAGES-1];
 
