@@ -23,6 +23,11 @@ PNR_TOP_CORES ?= 6
 PNR_SYNTH_GOAL = $(if $(filter $(PNR_TOP),$(UNIT)),synth,synth-unit UNIT=$(UNIT))
 PNR_SOURCES    = $(if $(filter $(PNR_TOP),$(UNIT)),-f rtl/fbk.f,rtl/fbk_pkg.sv -f rtl/common/common.f -f $(UNIT_F))
 
+# Synthesis and the reference both take the reset stages as library flops,
+# because eqcheck pairs a flop that drives clears only with a library flop of
+# the reference (control-hazard "has no partner of its own in the golden").
+PNR_DEFINES    = FBK_SYNC_CELLS
+
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder of the job with its inputs one level down.
 EQ_WALL_S   ?= 3000
@@ -72,7 +77,7 @@ pnr-synth:
 	mkdir -p $(PNR_DIR)
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory $(PNR_SYNTH_GOAL) SYNTH_DIR=$(PNR_DIR)/syn SYNTH_THREADS=$(PNR_CORES) \
-	  SYNTH_STAGES=$(PNR_SYN)/stages || exit 1; \
+	  SYNTH_STAGES=$(PNR_SYN)/stages SYNTH_DEFINES='$(strip $(SYNTH_DEFINES) $(PNR_DEFINES))' || exit 1; \
 	echo "synthesis $$(( $$(date +%s) - start )) s" > $(PNR_TIMES)
 
 pnr-layout:
@@ -98,7 +103,7 @@ pnr-eq:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr-eq: no routed netlist for $(UNIT)"; exit 1; }
 	rm -rf $(PNR_EQ)
 	mkdir -p $(PNR_EQ)/in
-	gatesyn ref --top $(UNIT) $(addprefix --lib ,$(EQ_LIBS)) \
+	gatesyn ref --top $(UNIT) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix -D ,$(SYNTH_DEFINES) $(PNR_DEFINES)) \
 	  --findings $(PNR_EQ)/in/findings.txt \
 	  -o $(PNR_EQ)/in/ref.v $(PNR_SOURCES) \
 	  > $(PNR_EQ)/ref.log 2>&1 || { tail -n 20 $(PNR_EQ)/ref.log; exit 1; }
