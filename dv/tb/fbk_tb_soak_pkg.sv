@@ -177,7 +177,7 @@ package fbk_tb_soak_pkg;
           rec_out[env.out_vif.tuser[2:0]]++;
           rec_total++;
         end
-        if (env.sys.rst_ni && env.cycles_out_of_reset >= 2 && env.in_vif.tvalid && env.in_vif.tready &&
+        if (env.sys.rst_ni && env.cycles_out_of_reset >= RESET_LATENCY && env.in_vif.tvalid && env.in_vif.tready &&
             env.in_vif.tuser)
           starts_total++;
       end
@@ -203,7 +203,7 @@ package fbk_tb_soak_pkg;
       forever begin
         @(negedge env.sys.clk_i);
         #0.01;
-        if (!env.sys.rst_ni || env.cycles_out_of_reset < 3) begin
+        if (!env.sys.rst_ni || env.cycles_out_of_reset < RESET_LATENCY + 1) begin
           known = 0;
           disagree = 0;
           continue;
@@ -851,7 +851,7 @@ package fbk_tb_soak_pkg;
       env.out_mon.bp_pct = 0;
       info($sformatf("soak: reset with %0d output beats predicted and an input PRI %s", env.model.expected.size(),
                      env.in_mon.open ? "open" : "closed"));
-      env.reset(.settle(2));
+      env.reset(.settle(RESET_LATENCY));
       foreach (rec_out[c]) rec_out[c] = 0;
       last_need = 0;
 
