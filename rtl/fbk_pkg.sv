@@ -7,15 +7,8 @@ package fbk_pkg;
   localparam int unsigned NUM_CH = 8;
   localparam int unsigned CH_W = 3;
   localparam int unsigned NFFT_MIN_LOG2 = 8;
-`ifdef FBK_REDUCED_SIZE
-  // Shorter transforms for laying out fbk_fwd or fbk_inv alone. The shipped
-  // build never sets the define, and the other units do not build under it.
-  localparam int unsigned FWD_MAX_LOG2 = 8;
-  localparam int unsigned INV_MAX_LOG2 = 10;
-`else
   localparam int unsigned FWD_MAX_LOG2 = 12;
   localparam int unsigned INV_MAX_LOG2 = 14;
-`endif
   localparam int unsigned FWD_MAX_N = 1 << FWD_MAX_LOG2;
   localparam int unsigned INV_MAX_N = 1 << INV_MAX_LOG2;
   localparam int unsigned GAIN_MAX_N = 8192;
