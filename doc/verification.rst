@@ -43,16 +43,17 @@ stream causes (DROP_OVERRUN, DROP_INACTIVE, FRAMING and SHORT_PRI) are queued
 when their beat is seen and are counted and raised two cycles later, or three
 for the second SHORT_PRI of a TUSER beat that is itself a one-beat short PRI.
 A read of IRQ_STATUS, CNT_FRAMING or CNT_INACT in those cycles is checked
-exactly. The interface does not say when a table burst counts against its B
-response, so a read that completes in the cycle of a refused burst's B
-response or the cycle after accepts the count with or without it.
+exactly. The interface now times the count of a refused table burst from its last W
+beat, but the model still accepts a read that completes in the cycle of the
+burst's B response or the cycle after with the count or without it.
 
 STATUS shows a PRI start when the read completes in the third cycle after the
 TUSER beat or later, and a READY slot when it completes in the cycle after
 ``irq_o`` first shows it or later. For this the model keeps the STATUS value
 from before each PRI start of the last three cycles. PRI_SEQ and the ACT
-registers are not timed by the interface, so in the same window a read may
-return the value from before or after the start. The slot that a swap retires
+registers change with STATUS, as the interface now states, but the model
+still lets a read in the same window return the value from before or after
+the start. The slot that a swap retires
 turns FREE two cycles after the TUSER beat when none of the PRIs it ran can
 still be in flight, which the model only knows when it has accepted none on
 that slot. A read that completes in the third cycle after the beat then shows
