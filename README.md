@@ -8,6 +8,10 @@ per channel record, a product with the conjugate replica spectrum replicated U
 times and scaled by sqrt(U/E_u), and an inverse transform of up to 16,384
 points. One clock, 533 MHz target in ASAP7.
 
+This tree is release 1.0: every feature of the requirements is built, and no
+item of [doc/known_issues.rst](doc/known_issues.rst) is a data corruption, a
+lost record or a hang.
+
 ```
             +-----------+   +-------------+   +--------------+   +-----------+   +----------+
  AXIS in -->|  ingress  |-->|   forward   |-->|   spectral   |-->|  inverse  |-->|  egress  |--> AXIS out
@@ -38,8 +42,10 @@ points. One clock, 533 MHz target in ASAP7.
   The C header is `sw/fbk_regs.h`.
 - AXI4-Stream output, 64 bits (32-bit I and Q with 8 fractional bits), TUSER
   with channel, PRI sequence number and saturation flag.
+- One reset pin, synchronized at the top and staged once more in every unit,
+  so that all units leave reset together three cycles after its release.
 
-What is not built yet, and every target not yet met, is listed in
+Every target not yet met, and every known limit, is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
@@ -93,18 +99,22 @@ top has not been laid out.
 | Noise at 4 LSB rms kept within 0.05 dB | MF −0.003 dB, ZMF central bins +0.000 dB, UMF (U = 8) +0.006 dB | `make test`, file_case noise cases |
 | Tutorial's N = 500, M = 80 example: peak sidelobe within 0.1 dB of the float model | 15.243 dB at U = 1, 15.139 dB at U = 8, equal to the float model | `make test`, file_case tutorial cases |
 | Gain and resolution within 1% | 17.404 dB and 2.682 bins (201 m), within 6.1e-6 of equation 26 per bin | `make test`, file_case tutorial cases |
-| Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,454 cycles (real), 153,395 (complex), of 159,900 | `make test`, mission_latency |
+| Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,457 cycles (real), 153,398 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
-| Finish within one PRI with waveform commits late in the gap and at three other points | 155,453 cycles worst, of 159,900 | `make test`, wave_gap_latency |
+| Finish within one PRI with waveform commits late in the gap and at three other points | 155,456 cycles worst, of 159,900 | `make test`, wave_gap_latency |
+| Mode switched every PRI at the mission's point and at the budget's edge | 155,457 of 159,900 and 24,718 of 25,776 cycles | `make test`, mode_switch seeds 1 and 2 |
+| Waveform frame started after a wait of 2·PRI_CYCLES, 16 PRIs after it | none dropped, first PRI 161,512 cycles (over PRI_CYCLES, see the known issues), the rest within it | `make test`, wave_after_wait |
 | Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.988 of it), and refused one cycle below its need | `make test`, budget_latency |
-| Coverage: 90% of RTL lines and of branches, every cover point hit | 92.4% of lines, 99.2% of branches, 40 of 40 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
+| Output backpressure held across PRI boundaries | every beat checked, every PRI out whole or counted in CNT_OVERRUN, seeds 1 and 2 | `make test`, stall_headroom |
+| Constrained-random soak of every feature | 5 seeds, 647 PRIs started, 532 accepted, 2,743 records, 52 swaps, 22 aborts, 8 resets in traffic; every beat, register read and counter checked, every accepted PRI out and every other one counted | `make test`, random_soak |
+| Coverage: 90% of RTL lines and of branches, every cover point hit | COVERAGE_FIGURES | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
-| 533 MHz in ASAP7 | worst setup slack +27.8 ps by the synthesis estimate, −587.1 ps before buffering | `make synth` |
-| 533 MHz in ASAP7, routed, WC and BC corners | met by 5 of 7 units, the transforms at full size, reset recovery and removal included. fbk_wave misses setup at WC by 288.0 ps and fbk_ingress by 68.8 ps (table below) | `make pnr` |
-| Area and macros | 321,664 um², 294,758 cells, 332 RAM macros | `make synth` |
-| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (95,581 checks, 1,074,552 cycles) and no_active seed 1 (2,314 checks, 119,763 cycles), 40 min for both on a loaded machine | `make gls` |
-| Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,388,626 clock edges of both runs | `make gls` |
+| 533 MHz in ASAP7 | worst setup slack +36.9 ps by the synthesis estimate, −158.3 ps before buffering | `make synth` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below) | `make pnr` |
+| Area and macros | 327,198 um², 337,534 cells, 332 RAM macros | `make synth` |
+| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 29 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 14 min) | `make gls` |
+| Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
 
 ### Layout of the units
 
