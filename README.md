@@ -124,30 +124,28 @@ fast (BC) ASAP7 corners with a 1,876 ps clock, and the proof that the routed
 netlist equals the RTL. The target is every net routed, no router DRC
 violation, and no negative setup, hold, recovery or removal slack at either
 corner. Slack is in ps, area is that of the standard cells and of the RAM
-macros in um², and time is synthesis plus layout in seconds. Every unit is
-laid out at full size.
-
-Every row was taken on the current RTL, before the unit reset stages, on a
-machine busy with other jobs, which stretched the times. The `fbk_inv` row
-is its second full-size run. The first ended with 57 router violations
-beside one macro, which led to the macro move described in
-[syn/README.rst](syn/README.rst).
+macros in um², and time is synthesis plus layout in seconds, on a machine
+busy with other jobs. Every unit is laid out at full size, on the RTL of this
+tree. The layouts were made before the reset synchronizer wrapper got the
+library-cell form that the proofs use (see
+[tools/README.rst](tools/README.rst)), so their netlists hold the plain
+registers of the wrapper, and the proofs (`make pnr-eq`, the last step of
+`make pnr-unit`) were run again on them with the reference of this tree.
+`fbk_wave` met on its second attempt, with a larger setup repair margin.
 
 | Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbk_sched` | 411.6 / 27.6 | 921.6 / 18.0 | 1,071.5 / 43.9 | 1,217.1 / 31.7 | 10,879 | 0 | 1,655 | 11,459 of 11,459, 0 | 6 + 105 | proved, 9 s | pass | `make pnr-unit UNIT=fbk_sched` |
-| `fbk_ingress` | −68.8 / 26.9 | 438.2 / 28.2 | 853.3 / 189.8 | 1,127.3 / 75.1 | 29,834 | 32 | 3,446 + 89,376 | 38,457 of 38,457, 0 | 8 + 439 | proved, 12 s | setup slack -68.8 ps at WC | `make pnr-unit UNIT=fbk_ingress` |
-| `fbk_egress` | 93.7 / 59.2 | 440.9 / 26.1 | 1,077.0 / 72.4 | 1,209.6 / 50.5 | 14,816 | 2 | 1,994 + 562 | 16,229 of 16,229, 0 | 5 + 125 | proved, 21 s | pass | `make pnr-unit UNIT=fbk_egress` |
-| `fbk_wave` | −288.0 / 48.0 | 358.3 / 9.4 | 187.1 / 264.8 | 789.0 / 106.4 | 43,674 | 196 | 5,280 + 114,670 | 52,661 of 52,661, 0 | 14 + 537 | proved, 26 s | setup slack -288.0 ps at WC | `make pnr-unit UNIT=fbk_wave` |
-| `fbk_specmul` | 154.6 / 42.5 | 500.6 / 23.6 | 1,098.6 / 58.3 | 1,227.6 / 36.4 | 29,954 | 0 | 4,046 | 33,755 of 33,755, 0 | 13 + 255 | proved, 70 s | pass | `make pnr-unit UNIT=fbk_specmul` |
-| `fbk_inv` | 77.4 / 40.2 | 763.1 / 26.3 | 288.6 / 308.8 | 840.3 / 155.7 | 137,755 | 55 | 17,648 + 46,365 | 151,535 of 151,535, 0 | 196 + 1,202 | proved, 114 s | pass | `make pnr-unit UNIT=fbk_inv` |
-| `fbk_fwd` | 109.2 / 36.3 | 733.5 / 13.8 | 510.0 / 340.5 | 961.4 / 171.1 | 126,124 | 47 | 17,482 + 33,421 | 138,756 of 138,756, 0 | 197 + 2,058 | proved, 230 s | pass | `make pnr-unit UNIT=fbk_fwd` |
+| `fbk_sched` | 452.6 / 27.1 | 930.6 / 19.8 | 1,299.3 / 31.2 | 1,318.5 / 22.4 | 10,947 | 0 | 1,660 | 11,529 of 11,529, 0 | 20 + 248 | proved, 112 s | pass | `make pnr-unit UNIT=fbk_sched` |
+| `fbk_ingress` | 31.6 / 57.1 | 441.7 / 9.6 | 936.3 / 116.8 | 1,153.4 / 54.8 | 29,726 | 32 | 3,702 + 89,376 | 38,351 of 38,351, 0 | 12 + 1,157 | proved, 25 s | pass | `make pnr-unit UNIT=fbk_ingress` |
+| `fbk_egress` | 129.3 / 50.5 | 446.6 / 7.4 | 1,263.5 / 68.9 | 1,301.2 / 41.0 | 17,681 | 2 | 2,413 + 562 | 19,611 of 19,611, 0 | 20 + 353 | proved, 48 s | pass | `make pnr-unit UNIT=fbk_egress` |
+| `fbk_wave` | 22.3 / 49.3 | 474.6 / 8.7 | 585.5 / 126.3 | 1,233.6 / 57.2 | 45,206 | 196 | 5,255 + 114,670 | 54,226 of 54,226, 0 | 38 + 1,217 | proved, 46 s | pass | `make pnr-unit UNIT=fbk_wave` |
+| `fbk_specmul` | 134.7 / 56.0 | 540.2 / 28.3 | 1,271.8 / 56.0 | 1,305.5 / 34.7 | 34,937 | 0 | 4,623 | 38,958 of 38,958, 0 | 43 + 607 | proved, 53 s | pass | `make pnr-unit UNIT=fbk_specmul` |
+| `fbk_fwd` | 142.1 / 39.7 | 787.1 / 14.4 | 450.6 / 130.8 | 1,130.2 / 58.1 | 138,735 | 47 | 19,174 + 33,421 | 151,844 of 151,844, 0 | 142 + 1,372 | proved, 360 s | pass | `make pnr-unit UNIT=fbk_fwd` |
+| `fbk_inv` | 266.5 / 63.9 | 899.8 / 17.5 | 686.8 / 216.7 | 1,198.4 / 98.3 | 138,394 | 55 | 18,300 + 46,365 | 152,661 of 152,661, 0 | 127 + 1,452 | proved, 258 s | pass | `make pnr-unit UNIT=fbk_inv` |
 
-The two timing misses are a path from a register to an output port in
-`fbk_wave` and a path from an input port to a register in `fbk_ingress`, both
-across a large macro die. They, the routing of `fbk_inv` and the proofs with unit
-reset stages are described in [doc/known_issues.rst](doc/known_issues.rst).
+`fbk_top` as a whole has not been laid out (see
+[doc/known_issues.rst](doc/known_issues.rst)).
 
-The RTL is about 9,700 lines (the generated twiddle table aside), the
+The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
-about 9,500 lines.
+about 11,800 lines.
