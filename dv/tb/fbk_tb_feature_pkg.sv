@@ -200,6 +200,34 @@ package fbk_tb_feature_pkg;
       check(data[bit_index] == value, $sformatf("%s: IRQ_STATUS %03h bit %0d is %0d", what, data, bit_index,
                                                 value));
     endtask
+
+    // First rise of irq_o after the given cycle
+    task wait_ready(longint unsigned after, output longint unsigned at, input int unsigned timeout = 4000000);
+      longint unsigned start;
+      start = cycle;
+      at = 0;
+      forever begin
+        foreach (env.irq_rises[i]) if (env.irq_rises[i] > after) begin
+          at = env.irq_rises[i];
+          return;
+        end
+        if (cycle - start > timeout) begin
+          check(0, $sformatf("irq_o shows SHADOW_READY within %0d cycles", timeout));
+          return;
+        end
+        wait_cycles(16);
+      end
+    endtask
+
+    // First PRI to take a slot that irq_o first shows READY in the given cycle, or -1. A TUSER beat
+    // one cycle before irq_o rises already takes it.
+    function int first_pri_from(longint unsigned at);
+      int first;
+      first = -1;
+      foreach (env.in_mon.tuser_cycle[seq])
+        if (env.in_mon.tuser_cycle[seq] + 1 >= at && (first < 0 || seq < first)) first = seq;
+      return first;
+    endfunction
   endclass
 
   // U = 2, 4 and 8 over a spread of sizes, MF and ZMF
@@ -314,34 +342,6 @@ package fbk_tb_feature_pkg;
     task clear_ready();
       write(REG_IRQ_STATUS, 32'd1 << IRQ_SHADOW_READY);
     endtask
-
-    // First rise of irq_o after the given cycle
-    task wait_ready(longint unsigned after, output longint unsigned at, input int unsigned timeout = 4000000);
-      longint unsigned start;
-      start = cycle;
-      at = 0;
-      forever begin
-        foreach (env.irq_rises[i]) if (env.irq_rises[i] > after) begin
-          at = env.irq_rises[i];
-          return;
-        end
-        if (cycle - start > timeout) begin
-          check(0, $sformatf("irq_o shows SHADOW_READY within %0d cycles", timeout));
-          return;
-        end
-        wait_cycles(16);
-      end
-    endtask
-
-    // First PRI to take a slot that irq_o first shows READY in the given cycle, or -1. A TUSER beat
-    // one cycle before irq_o rises already takes it.
-    function int first_pri_from(longint unsigned at);
-      int first;
-      first = -1;
-      foreach (env.in_mon.tuser_cycle[seq])
-        if (env.in_mon.tuser_cycle[seq] + 1 >= at && (first < 0 || seq < first)) first = seq;
-      return first;
-    endfunction
 
     // The swap PRI, once it has started, and STATUS a few cycles into it
     task wait_swap(longint unsigned ready_at, output int seq, output bit [31:0] status);

@@ -542,33 +542,6 @@ package fbk_tb_soak_pkg;
       write_regset(good);
     endtask
 
-    // First rise of irq_o after the given cycle, while SHADOW_READY is the only enabled cause
-    task wait_ready(longint unsigned after, output longint unsigned at);
-      longint unsigned start;
-      start = cycle;
-      at = 0;
-      forever begin
-        foreach (env.irq_rises[i])
-          if (env.irq_rises[i] > after) begin
-            at = env.irq_rises[i];
-            return;
-          end
-        if (cycle - start > 4000000) begin
-          check(0, "irq_o shows SHADOW_READY within 4,000,000 cycles of the commit");
-          return;
-        end
-        wait_cycles(16);
-      end
-    endtask
-
-    function int first_pri_from(longint unsigned at);
-      int first;
-      first = -1;
-      foreach (env.in_mon.tuser_cycle[seq])
-        if (env.in_mon.tuser_cycle[seq] >= at && (first < 0 || seq < first)) first = seq;
-      return first;
-    endfunction
-
     // Commit in the middle of an input PRI, or in the gap between two
     task commit_point(bit in_burst);
       longint unsigned start;
