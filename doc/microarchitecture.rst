@@ -14,7 +14,9 @@ control registers. Every unit has the same stage depth, so all of them leave
 reset in the same cycle, and each unit's reset tree starts from a flop inside
 the unit. A unit's ``rst_ni`` port is therefore a synchronous input, and the
 unit layouts time recovery and removal from it. The RAM wrapper resets its
-enables and read flags, but not its addresses or data.
+enables and read flags, but not its addresses or data. Every other register
+without a reset holds data, or a tag that travels beside a valid flag that is
+reset and is read only with it.
 
 Stall domain
 ------------
