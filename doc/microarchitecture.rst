@@ -14,9 +14,10 @@ control registers. Every unit has the same stage depth, so all of them leave
 reset in the same cycle, and each unit's reset tree starts from a flop inside
 the unit. A unit's ``rst_ni`` port is therefore a synchronous input, and the
 unit layouts time recovery and removal from it. The RAM wrapper resets its
-enables and read flags, but not its addresses or data. Every other register
-without a reset holds data, or a tag that travels beside a valid flag that is
-reset and is read only with it.
+enables and read flags, but not its addresses or data. The other registers
+without a reset hold data, or tags that travel beside a valid flag that is
+reset and are read only with it. This was checked by reading the list of
+registers without a reset, not by a tool.
 
 Stall domain
 ------------
