@@ -356,10 +356,10 @@ reset, a W1C clear racing an event, a partial strobe, a PRI start racing a
 record's end and a gain read after a stall. The run of smallest frames in
 ``tb_inv`` fills the frame-header FIFO past half.
 
-``make coverage`` measured 92.4% of RTL lines (472 of 511 points) and 99.2%
-of branches (790 of 796), with all 40 cover points of the plan hit, so the
-target passes. ``tb_fwd`` hits ``c_claim_on_done`` 16, 19 and 16 times in
-seeds 1 to 3.
+``make coverage`` measured 94.7% of RTL lines (536 of 566 points) and 99.7%
+of branches (865 of 868), with all 42 cover points of the plan hit, so the
+target passes. The lowest file is the reciprocal square root (65.8% of its
+lines), whose long arithmetic steps each count as one point.
 
 Two cover points needed more than the feature tests:
 
