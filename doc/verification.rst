@@ -358,8 +358,8 @@ record's end and a gain read after a stall. The run of smallest frames in
 
 ``make coverage`` measured 94.7% of RTL lines (536 of 566 points) and 99.7%
 of branches (865 of 868), with all 42 cover points of the plan hit, so the
-target passes. The lowest file is the reciprocal square root (65.8% of its
-lines), whose long arithmetic steps each count as one point.
+target passes. The lowest file is the reciprocal square root, with 48 of its 73
+line points, which this run did not look into further.
 
 Two cover points needed more than the feature tests:
 
