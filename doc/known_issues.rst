@@ -93,7 +93,8 @@ Layout
 Every unit was laid out on the RTL of this tree, the two transforms at full
 size, with the results in the README (``make pnr-unit``). All seven meet
 every layout target at both corners, and all routed netlists are proved
-equal to the RTL.
+equal to the RTL. The whole engine was laid out once and misses setup at WC
+(Full top, below).
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +117,18 @@ equal to the RTL.
        Why the first position failed is not understood, so the rule may not
        hold for the whole engine.
    * - Full top
-     - ``fbk_top`` has not been laid out. ``make pnr-top`` holds the
-       settings for a first try and has not been run, so the nets between
-       the units, the top's reset synchronizer and the clock tree of the
-       whole engine are not timed, and the 30% port budgets of the units are
-       assumed.
+     - ``fbk_top`` was laid out whole once, on the RTL of this tree (``make
+       pnr-top``, run as its synthesis and layout steps): 395,780 cells and
+       332 macros on a die of 1.11 mm², synthesis 231 s and layout 1,738 s.
+       All 445,153 nets routed with no router DRC violation, hold, recovery
+       and removal meet at both corners and setup meets at BC, but setup
+       misses at WC by 153.9 ps (total −24.9 ns). The worst path runs from
+       the reset stage of ``fbk_fwd`` into a control register of its split
+       pass through about 48 hold buffers, which the hold repair at BC put
+       on paths between distant ends of the engine's clock tree. This is
+       the first and only attempt, so no flow setting or RTL change has
+       been tried on it, and its routed netlist was not put through the
+       equivalence proof.
    * - Layout checks
      - Only the router's own DRC is run. No KLayout DRC, no LVS and no
        antenna check beyond the router's have been run on the merged GDS.

@@ -89,8 +89,8 @@ sizes.
 All figures come from the targets named beside them, run on this tree with
 the simulator at 533 MHz clock cycles. The synthesis figures are the
 synthesis tool's own estimate of the layout at the slow ASAP7 corner. The
-routed figures are per unit, in the table after this one, because the full
-top has not been laid out.
+routed figures are per unit, in the table after this one, because the whole
+engine misses setup in its one layout.
 
 | Target (requirements) | Measured | Where |
 | --- | --- | --- |
@@ -111,7 +111,7 @@ top has not been laid out.
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
 | 533 MHz in ASAP7 | worst setup slack +36.9 ps by the synthesis estimate, −158.3 ps before buffering | `make synth` |
-| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below) | `make pnr` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine routes and misses setup at WC by 153.9 ps | `make pnr`, `make pnr-top` |
 | Area and macros | 327,198 um², 337,534 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 29 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 14 min) | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
@@ -143,8 +143,12 @@ registers of the wrapper, and the proofs (`make pnr-eq`, the last step of
 | `fbk_fwd` | 142.1 / 39.7 | 787.1 / 14.4 | 450.6 / 130.8 | 1,130.2 / 58.1 | 138,735 | 47 | 19,174 + 33,421 | 151,844 of 151,844, 0 | 142 + 1,372 | proved, 360 s | pass | `make pnr-unit UNIT=fbk_fwd` |
 | `fbk_inv` | 266.5 / 63.9 | 899.8 / 17.5 | 686.8 / 216.7 | 1,198.4 / 98.3 | 138,394 | 55 | 18,300 + 46,365 | 152,661 of 152,661, 0 | 127 + 1,452 | proved, 258 s | pass | `make pnr-unit UNIT=fbk_inv` |
 
-`fbk_top` as a whole has not been laid out (see
-[doc/known_issues.rst](doc/known_issues.rst)).
+`fbk_top` as a whole was laid out once (`make pnr-top`, synthesis and
+layout steps): all 445,153 nets routed with no DRC violation, hold, recovery
+and removal met at both corners, but setup misses at WC by 153.9 ps on
+paths that the hold repair filled with buffers (see
+[doc/known_issues.rst](doc/known_issues.rst)). Its routed netlist was not
+proved.
 
 The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
