@@ -37,8 +37,8 @@ Targets and limits
        stages (−151.9 ps) and, by unit synthesis, the egress path from
        ``m_axis_tready_i`` to the FIFO count (−127.5 ps) and the scheduler's
        PRI start to ``nxt_valid_q`` (−24.7 ps). Every unit meets setup in its
-       layout, so these close after buffering and sizing there, but the full
-       top has not been laid out.
+       layout, so these close after buffering and sizing there. The one
+       layout of the whole engine misses setup at WC (Full top, below).
    * - Unit outputs through logic
      - Some unit outputs still leave through a few gates rather than
        straight from a flop, because registering them would change a
