@@ -170,17 +170,27 @@ package fbk_tb_pkg;
       fill = (l_u + upsample() - 2) >> u_log2;
     endfunction
 
-    // Commit checks of the specification, for choosing legal and illegal cases
-    function bit legal();
-      int unsigned f;
-      f = (l_u + upsample() - 2) >> u_log2;
+    // Fill length of the current sizes
+    function int unsigned fill_now();
+      return (l_u + upsample() - 2) >> u_log2;
+    endfunction
+
+    // RANGE and FILL rows of the commit checks of the specification
+    function bit range_ok();
       if (nfft_log2 < 8 || nfft_log2 > 12 || nfft_log2 + u_log2 > 14) return 0;
       if (n_rec < 1 || n_rec > nfft() || m >= n_rec) return 0;
-      if (l_u < 1 || l_u > upsample() * nfft() || upsample() * m > 8192) return 0;
-      if (ch_mask == 0) return 0;
-      if (zmf) return n_rec + f <= nfft() + m;
+      return l_u >= 1 && l_u <= upsample() * nfft() && upsample() * m <= 8192;
+    endfunction
+
+    function bit fill_ok();
+      if (zmf) return n_rec + fill_now() <= nfft() + m;
       if (m == 0 && n_rec == nfft()) return 1;
-      return n_rec + f <= nfft() + m && f <= n_rec - m;
+      return n_rec + fill_now() <= nfft() + m && fill_now() <= n_rec - m;
+    endfunction
+
+    // Commit checks of the specification, for choosing legal and illegal cases
+    function bit legal();
+      return range_ok() && ch_mask != 0 && fill_ok();
     endfunction
 
     function string sprint();

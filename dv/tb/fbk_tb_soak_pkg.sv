@@ -44,23 +44,6 @@ package fbk_tb_soak_pkg;
       return c;
     endfunction
 
-    function int unsigned fill_now();
-      return (l_u + upsample() - 2) >> u_log2;
-    endfunction
-
-    // RANGE and FILL rows of the commit checks, apart
-    function bit range_ok();
-      if (nfft_log2 < 8 || nfft_log2 > 12 || nfft_log2 + u_log2 > 14) return 0;
-      if (n_rec < 1 || n_rec > nfft() || m >= n_rec) return 0;
-      return l_u >= 1 && l_u <= upsample() * nfft() && upsample() * m <= 8192;
-    endfunction
-
-    function bit fill_ok();
-      if (zmf) return n_rec + fill_now() <= nfft() + m;
-      if (m == 0 && n_rec == nfft()) return 1;
-      return n_rec + fill_now() <= nfft() + m && fill_now() <= n_rec - m;
-    endfunction
-
     function regset_t regset();
       regset_t rs;
       rs = '0;
