@@ -54,6 +54,10 @@ package fbk_pkg;
   localparam int unsigned GAIN_FRAC = 12;
   localparam int unsigned GAIN_ADDR_W = 13;
   localparam int unsigned FWD_HOLD = 4160;
+  // Forward transform: claim to the first landing write, and split read to
+  // its last bin at the statistics
+  localparam int unsigned FWD_LAND_LATENCY = 4144;
+  localparam int unsigned SPLIT_BIN_LATENCY = 10;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [FWD_W-1:0] fwd_word_t;

@@ -37,7 +37,7 @@ module fv_spec_buf
   logic land_buf;
   logic land_slot;
   logic land_real;
-  logic complex_ahead;
+  logic complex_soon;
   cpx_fwd_t pass_rdata_lo;
   cpx_fwd_t pass_rdata_hi;
   logic spec_valid;
@@ -60,7 +60,7 @@ module fv_spec_buf
       .land_buf_o     (land_buf),
       .land_slot_o    (land_slot),
       .land_real_o    (land_real),
-      .complex_ahead_o(complex_ahead),
+      .complex_soon_o (complex_soon),
       .pass_en_i      (pass_en_i),
       .pass_we_i      (pass_we_i),
       .pass_buf_i     (pass_buf_i),

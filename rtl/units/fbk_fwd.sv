@@ -2,9 +2,9 @@
 // pipeline. A record is taken when a spectrum buffer is free, and its
 // spectrum lands in that buffer in natural order. A complex record's
 // statistics are formed from the landing bins, while a real record is split in
-// place after landing and its statistics come from the split. Every record
-// sees the same latency, so records of different sizes follow each other
-// without draining the pipeline.
+// place after landing and its statistics come from the split, which pauses
+// while a complex record lands. Every record sees the same latency, so records
+// of different sizes follow each other without draining the pipeline.
 module fbk_fwd
   import fbk_pkg::*;
 (
@@ -76,7 +76,7 @@ module fbk_fwd
   logic                        land_slot;
   logic                        land_real;
   logic                        land_stats;
-  logic                        complex_ahead;
+  logic                        complex_soon;
   logic                        pass_en;
   logic                        pass_we;
   logic                        pass_buf;
@@ -95,8 +95,8 @@ module fbk_fwd
   cpx_fwd_t                    bin_data;
   logic                        stats_valid;
   logic                        stats_eof;
-  logic                        stats_buf_q;
   logic                        stats_done;
+  logic                        stats_done_buf;
   stats_t                      stats;
 
   // Record admission
@@ -203,7 +203,7 @@ module fbk_fwd
       .req_buf_i     (land_buf),
       .req_n_log2_i  (land_n_log2_q),
       .req_slot_i    (land_slot),
-      .hold_i        (complex_ahead),
+      .hold_i        (complex_soon),
       .ram_en_o      (pass_en),
       .ram_we_o      (pass_we),
       .ram_buf_o     (pass_buf),
@@ -259,20 +259,13 @@ module fbk_fwd
       .in_valid_i(stats_valid),
       .in_sof_i  (bin_valid ? bin_sof : land_sof_q),
       .in_eof_i  (stats_eof),
+      .in_buf_i  (bin_valid ? bin_buf : land_buf),
       .in_data_i (bin_valid ? bin_data : land_data_q),
       .fold_i    (fold_rd_data_i),
       .done_o    (stats_done),
+      .done_buf_o(stats_done_buf),
       .stats_o   (stats)
   );
-
-  // Buffer of the record whose statistics are in flight
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      stats_buf_q <= 1'b0;
-    end else if (stats_valid && stats_eof) begin
-      stats_buf_q <= bin_valid ? bin_buf : land_buf;
-    end
-  end
 
   fbk_spec_buf u_buf (
       .clk_i          (clk_i),
@@ -288,7 +281,7 @@ module fbk_fwd
       .land_buf_o     (land_buf),
       .land_slot_o    (land_slot),
       .land_real_o    (land_real),
-      .complex_ahead_o(complex_ahead),
+      .complex_soon_o (complex_soon),
       .pass_en_i      (pass_en),
       .pass_we_i      (pass_we),
       .pass_buf_i     (pass_buf),
@@ -299,7 +292,7 @@ module fbk_fwd
       .pass_rdata_lo_o(pass_rdata_lo),
       .pass_rdata_hi_o(pass_rdata_hi),
       .stats_valid_i  (stats_done),
-      .stats_buf_i    (stats_buf_q),
+      .stats_buf_i    (stats_done_buf),
       .stats_i        (stats),
       .spec_valid_o   (spec_valid_o),
       .spec_desc_o    (spec_desc_o),
@@ -337,9 +330,11 @@ module fbk_fwd
   `FBK_ASSERT(a_land_sof_first, land_valid_q && land_sof_q |-> land_addr_q == '0, clk_i, rst_n)
   `FBK_ASSERT(a_pipe_shift_spent, pipe_valid |-> pipe_shift == '0, clk_i, rst_n)
 
-  // A split pass never feeds the statistics while a complex record lands
+  // A split pass never feeds the statistics while a complex record lands,
+  // and the hold rises early enough for the split's last bins to drain
   `FBK_ASSERT(a_one_stats_source, !(land_stats && bin_valid), clk_i, rst_n)
-  `FBK_ASSERT(a_stats_record_apart, stats_valid && stats_eof |=> !(stats_valid && stats_eof) [* 9], clk_i, rst_n)
+  `FBK_ASSERT(a_hold_ahead_of_landing, land_stats && land_sof_q |-> $past(complex_soon, SPLIT_BIN_LATENCY), clk_i,
+              rst_n)
   `FBK_COVER(c_real_after_complex, land_valid_q && land_sof_q && land_real && !$past(land_real), clk_i, rst_n)
 
   // Known values

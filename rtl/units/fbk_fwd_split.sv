@@ -61,6 +61,11 @@ module fbk_fwd_split
     $error("fbk_fwd_split: write step must be odd");
   end
 
+  // The hold lead of the spectrum buffers counts on this bin latency
+  if (STEP_WRITE + 1 != SPLIT_BIN_LATENCY) begin : g_latency_check
+    $error("fbk_fwd_split: bin latency differs from SPLIT_BIN_LATENCY");
+  end
+
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [ROT_W-1:0] rot_t;
@@ -119,14 +124,12 @@ module fbk_fwd_split
   ctrl_t              ctrl_d;
   ctrl_t              ctrl_q        [1:STEP_WRITE];
 
-  // Reads go in cycles with phase_q low and writes in the others. A pass
-  // waits while a complex record is on its way, because that record's
-  // statistics use the same accumulator as it lands. A pass that started
-  // before the claim is over by then: the last bin of a 4,096-point pass
-  // leaves 4,106 cycles after its start, and a record lands 4,144 cycles after
-  // its claim.
+  // Reads go in cycles with phase_q low and writes in the others. hold_i
+  // stops new reads while a complex record lands, from SPLIT_BIN_LATENCY
+  // cycles before its first bin, because that record feeds the statistics
+  // as it lands. A held pass resumes where it stopped.
   assign start = pend_q && !run_q && phase_q && !hold_i;
-  assign read = run_q && !phase_q;
+  assign read = run_q && !phase_q && !hold_i;
   assign last_pair = (pair_q == half_mask(run_n_log2_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,6 +413,7 @@ module fbk_fwd_split
   `FBK_ASSERT(a_pairs_apart, !(ctrl_q[STEP_OUT].valid && ctrl_q[STEP_WRITE].valid))
   `FBK_COVER(c_start_on_end, start && ctrl_q[1].valid)
   `FBK_COVER(c_held, pend_q && !run_q && hold_i)
+  `FBK_COVER(c_paused, run_q && !phase_q && hold_i)
 
   // Every component of Y stays below 1.28 * 2^27, so 29 bits hold it
   `FBK_ASSERT(a_y_range, ctrl_q[STEP_OUT].valid |-> fits(low_re) && fits(low_im) && fits(high_re

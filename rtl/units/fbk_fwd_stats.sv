@@ -2,7 +2,8 @@
 // rounded up to a short float and multiplied by the folded table entries of
 // the record's slot. The peak bound keeps the largest product and the L1
 // bound sums them. The sum runs in two halves with the carry registered in
-// between, so no adder is wider than half the bound.
+// between, so no adder is wider than half the bound. Each spectrum buffer has
+// its own bounds, so the bins of two records can arrive interleaved.
 module fbk_fwd_stats
   import fbk_pkg::*;
 (
@@ -11,10 +12,12 @@ module fbk_fwd_stats
     input  logic     in_valid_i,
     input  logic     in_sof_i,
     input  logic     in_eof_i,
+    input  logic     in_buf_i,
     input  cpx_fwd_t in_data_i,
     // Folded table entry of the bin, FOLD_LATENCY cycles after in_valid_i
     input  fold_t    fold_i,
     output logic     done_o,
+    output logic     done_buf_o,
     output stats_t   stats_o
 );
 
@@ -32,11 +35,13 @@ module fbk_fwd_stats
   localparam int unsigned NUM_STEPS = 9;
   // The fold entry joins the bin at its truncation step
   localparam int unsigned FOLD_LATENCY = 3;
+  localparam int unsigned NUM_BUFS = 2;
 
   typedef struct packed {
     logic valid;
     logic sof;
     logic eof;
+    logic buf_idx;
   } ctrl_t;
 
   // Control along the pipeline, one entry per register stage
@@ -49,7 +54,8 @@ module fbk_fwd_stats
       ctrl_q[0] <= '{
           valid: in_valid_i,
           sof: in_valid_i && in_sof_i,
-          eof: in_valid_i && in_eof_i
+          eof: in_valid_i && in_eof_i,
+          buf_idx: in_buf_i
       };
       for (int unsigned i = 1; i < NUM_STEPS; i++) ctrl_q[i] <= ctrl_q[i-1];
     end
@@ -143,46 +149,61 @@ module fbk_fwd_stats
     sum_term_q  <= L1_W'(sum_prod_q) << sum_scale_q;
   end
 
-  // Peak and low half of the sum
-  logic [PEAK_W-1:0] peak_q;
-  logic [  LO_W-1:0] lo_q;
-  logic              carry_q;
-  logic [  HI_W-1:0] hi_term_q;
-  logic              acc_valid;
-  logic              acc_sof;
+  // Peak and low half of the sum, one set per buffer
+  logic [  PEAK_W-1:0] peak_q   [NUM_BUFS];
+  logic [    LO_W-1:0] lo_q     [NUM_BUFS];
+  logic [NUM_BUFS-1:0] carry_q;
+  logic [    HI_W-1:0] hi_term_q;
+  logic                acc_valid;
+  logic                acc_sof;
+  logic                acc_buf;
 
   assign acc_valid = ctrl_q[STEP_LOW].valid;
   assign acc_sof   = ctrl_q[STEP_LOW].sof;
+  assign acc_buf   = ctrl_q[STEP_LOW].buf_idx;
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_low
+    always_ff @(posedge clk_i) begin
+      if (acc_valid && acc_buf == 1'(b)) begin
+        if (acc_sof || peak_term_q > peak_q[b]) peak_q[b] <= peak_term_q;
+        {carry_q[b], lo_q[b]} <= (acc_sof ? (LO_W + 1)'(0) : (LO_W + 1)'(lo_q[b]))
+            + (LO_W + 1)'(sum_term_q[LO_W-1:0]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (acc_valid) begin
-      if (acc_sof || peak_term_q > peak_q) peak_q <= peak_term_q;
-      {carry_q, lo_q} <= (acc_sof ? (LO_W + 1)'(0) : (LO_W + 1)'(lo_q))
-          + (LO_W + 1)'(sum_term_q[LO_W-1:0]);
-      hi_term_q <= sum_term_q[L1_W-1:LO_W];
-    end
+    if (acc_valid) hi_term_q <= sum_term_q[L1_W-1:LO_W];
   end
 
   // High half with the carry of the word before
   logic [PEAK_W-1:0] peak_out_q;
   logic [  LO_W-1:0] lo_out_q;
-  logic [  HI_W-1:0] hi_q;
+  logic [  HI_W-1:0] hi_q       [NUM_BUFS];
   logic              hi_valid;
   logic              hi_sof;
+  logic              hi_buf;
 
   assign hi_valid = ctrl_q[STEP_HIGH].valid;
   assign hi_sof   = ctrl_q[STEP_HIGH].sof;
+  assign hi_buf   = ctrl_q[STEP_HIGH].buf_idx;
 
-  always_ff @(posedge clk_i) begin
-    if (hi_valid) begin
-      hi_q <= (hi_sof ? '0 : hi_q) + hi_term_q + HI_W'(carry_q);
-      lo_out_q <= lo_q;
-      peak_out_q <= peak_q;
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_high
+    always_ff @(posedge clk_i) begin
+      if (hi_valid && hi_buf == 1'(b)) hi_q[b] <= (hi_sof ? '0 : hi_q[b]) + hi_term_q + HI_W'(carry_q[b]);
     end
   end
 
-  assign done_o = ctrl_q[NUM_STEPS-1].eof;
-  assign stats_o.l1 = {hi_q, lo_out_q};
+  always_ff @(posedge clk_i) begin
+    if (hi_valid) begin
+      lo_out_q   <= lo_q[hi_buf];
+      peak_out_q <= peak_q[hi_buf];
+    end
+  end
+
+  assign done_o       = ctrl_q[NUM_STEPS-1].eof;
+  assign done_buf_o   = ctrl_q[NUM_STEPS-1].buf_idx;
+  assign stats_o.l1   = {hi_q[done_buf_o], lo_out_q};
   assign stats_o.peak = peak_out_q;
 
   // Terms must fit the bounds with room for 4,096 of them
@@ -192,6 +213,7 @@ module fbk_fwd_stats
   `FBK_ASSERT(a_fold_known, ctrl_q[FOLD_LATENCY-1].valid |-> !$isunknown(fold_i))
   `FBK_ASSERT(a_data_known, in_valid_i |-> !$isunknown(in_data_i))
   `FBK_ASSERT_KNOWN(a_done_known, done_o)
+  `FBK_ASSERT(a_done_buf_known, done_o |-> !$isunknown(done_buf_o))
   `FBK_ASSERT(a_stats_known, done_o |-> !$isunknown(stats_o))
 
 endmodule

@@ -3,11 +3,15 @@
 // real mode, full once the statistics are in, taken by the multiplier and freed
 // when it is done. Claims, landings, takes and releases go in record order,
 // while statistics name their buffer because a complex record can finish ahead
-// of an older real one that waits for its split.
+// of an older real one that waits for its split. A countdown from each claim
+// tells the split when a complex record is about to land.
 module fbk_spec_buf
   import fbk_pkg::*;
 #(
-    localparam int unsigned ROW_W = FWD_MAX_LOG2 - 1
+    localparam int unsigned ROW_W = FWD_MAX_LOG2 - 1,
+    // Claim to the cycle before complex_soon_o rises
+    localparam int unsigned LAND_DUE = FWD_LAND_LATENCY - SPLIT_BIN_LATENCY - 1,
+    localparam int unsigned DUE_W = $clog2(LAND_DUE + 1)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -24,7 +28,7 @@ module fbk_spec_buf
     output logic                        land_buf_o,
     output logic                        land_slot_o,
     output logic                        land_real_o,
-    output logic                        complex_ahead_o,
+    output logic                        complex_soon_o,
     // Split pass, both banks of one buffer
     input  logic                        pass_en_i,
     input  logic                        pass_we_i,
@@ -76,6 +80,8 @@ module fbk_spec_buf
   cpx_fwd_t                      rd_word;
   logic                          rd_fresh;
   logic                          pass_sel_q;
+  logic       [       DUE_W-1:0] due_q       [NUM_BUFS];
+  logic       [    NUM_BUFS-1:0] soon_q;
   desc_t                         desc_q      [NUM_BUFS];
   stats_t                        stats_q     [NUM_BUFS];
   logic       [FWD_MAX_LOG2-1:0] half_q      [NUM_BUFS];
@@ -102,6 +108,8 @@ module fbk_spec_buf
       done_ptr_q  <= 1'b0;
       rd_pick_q   <= '{default: '0};
       pass_sel_q  <= 1'b0;
+      due_q       <= '{default: '0};
+      soon_q      <= '0;
     end else begin
       state_q <= state_d;
       if (claim_i) begin
@@ -120,6 +128,18 @@ module fbk_spec_buf
         end
       end
       if (pass_en_i && !pass_we_i) pass_sel_q <= pass_buf_i;
+
+      // Landing countdown, and a complex record about to land or landing
+      for (int unsigned b = 0; b < NUM_BUFS; b++) begin
+        if (claim_i && claim_ptr_q == 1'(b)) begin
+          due_q[b]  <= DUE_W'(LAND_DUE);
+          soon_q[b] <= 1'b0;
+        end else begin
+          if (due_q[b] != '0) due_q[b] <= due_q[b] - 1'b1;
+          if (due_q[b] == DUE_W'(1)) soon_q[b] <= !desc_q[b].rs.real_mode && !landed_q[b];
+          if (wr_en_i && wr_last_i && land_ptr_q == 1'(b)) soon_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -141,13 +161,7 @@ module fbk_spec_buf
   assign spec_stats_o = stats_q[take_ptr_q];
   assign idle_o       = (state_q[0] == BUF_FREE) && (state_q[1] == BUF_FREE);
 
-  // A complex record claimed but not yet landed
-  always_comb begin
-    complex_ahead_o = 1'b0;
-    for (int unsigned b = 0; b < NUM_BUFS; b++) begin
-      if (state_q[b] == BUF_FILL && !landed_q[b] && !desc_q[b].rs.real_mode) complex_ahead_o = 1'b1;
-    end
-  end
+  assign complex_soon_o = |soon_q;
 
   // The multiplier's bin selects the bank by the top bit of its record's size
   assign rd_high = |(spec_rd_addr_i & half_q[done_ptr_q]);
@@ -233,9 +247,14 @@ module fbk_spec_buf
   `FBK_COVER(c_full_ahead_of_older,
              stats_valid_i && stats_buf_i != take_ptr_q && state_q[take_ptr_q] == BUF_FILL)
   `FBK_COVER(c_claim_on_done, claim_i && spec_done_i)
+
+  // The split hold ends with the landing
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_soon
+    `FBK_ASSERT(a_soon_not_landed, soon_q[b] |-> !landed_q[b])
+  end
   `FBK_ASSERT_KNOWN(a_ctrl_known, {claim_i, wr_en_i, pass_en_i, stats_valid_i, spec_take_i,
                                    spec_done_i, spec_rd_en_i})
-  `FBK_ASSERT_KNOWN(a_out_known, {ready_o, spec_valid_o, idle_o, complex_ahead_o})
+  `FBK_ASSERT_KNOWN(a_out_known, {ready_o, spec_valid_o, idle_o, complex_soon_o})
   `FBK_ASSERT(a_spec_known, spec_valid_o |-> !$isunknown({spec_desc_o, spec_stats_o}))
 
 `ifdef FBK_ASSERTIONS_ON
