@@ -26,6 +26,8 @@ module tb;
     cpx_arr_t spec;
     wide_t    peak;
     wide_t    sum;
+    longint   claim_cycle;
+    longint   full_cycle;
 
     function new(int n_i, pattern_e pattern_i, bit real_mode_i = 1'b0);
       int len, bin;
@@ -178,6 +180,17 @@ module tb;
   int reset_epoch;
   bit release_waiting;
   bit hold_release;
+  bit exact_gap;
+  int split_held;
+  int split_paused;
+
+  // Split pass waits, before its first read and between reads
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && dut.complex_soon === 1'b1) begin
+      if (dut.u_split.pend_q && !dut.u_split.run_q) split_held++;
+      if (dut.u_split.run_q && !dut.u_split.phase_q) split_paused++;
+    end
+  end
 
   // Traffic stops at abort_cycle for a reset in mid-record
   function automatic bit aborted();
@@ -341,7 +354,7 @@ module tb;
     record_stats(item.spec, slot_fold(item.desc.slot), item.peak, item.sum);
     // Now and then, and always under hold_release, the next record waits for the multiplier side
     // to hold its release, so that the release and this record's start fall in one cycle
-    if (hold_release || $urandom_range(0, 7) == 0)
+    if (!exact_gap && (hold_release || $urandom_range(0, 7) == 0))
       for (int w = 0; w < 20000 && !release_waiting && !aborted(); w++) @(negedge clk);
     forever begin
       @(negedge clk);
@@ -349,6 +362,7 @@ module tb;
       if (fwd_ready) break;
     end
     pending.push_back(item);
+    item.claim_cycle = cycle + 1;
     for (int t = 0; t < len; t++) begin
       if (aborted()) break;
       rd_valid <= 1'b1;
@@ -530,6 +544,7 @@ module tb;
         @(negedge clk);
         if (aborted() || pending.size() == 0 || spec_valid !== 1'b1) continue;
         item = pending.pop_front();
+        item.full_cycle = cycle;
         consume(item);
       end
     end
@@ -576,6 +591,8 @@ module tb;
   initial begin
     fwd_item item;
     pattern_e full_scale[4];
+    int gap_sizes[5][2];
+    gap_sizes = '{'{8, 8}, '{8, 12}, '{12, 8}, '{12, 12}, '{10, 9}};
     full_scale = '{PAT_NYQUIST, PAT_DC, PAT_TONE, PAT_RANDOM};
     passed = 0;
     failed = 0;
@@ -587,6 +604,7 @@ module tb;
     read_gap_pct = 10;
     claims_on_release = 0;
     hold_release = 1'b0;
+    exact_gap = 1'b0;
     abort_cycle = CYCLE_LIMIT;
     reset_epoch = 0;
     rd_valid = 1'b0;
@@ -717,6 +735,49 @@ module tb;
       send(item);
     end
     wait_drained();
+
+    // A complex record read at a set gap after a real one, so that it lands
+    // before, during or after the real record's split pass. The real
+    // spectrum is full N_R + 4,153 cycles after its claim, N_R + 11 later in
+    // real mode, and a complex record that lands during the split adds up to
+    // N_C + 13.
+    fill_folds(0);
+    take_delay_max = 0;
+    read_gap_pct = 0;
+    exact_gap = 1'b1;
+    split_held = 0;
+    split_paused = 0;
+    foreach (gap_sizes[i]) begin
+      int gaps[8];
+      int n_real;
+      int n_complex;
+      fwd_item first;
+      longint bound;
+      n_real = gap_sizes[i][0];
+      n_complex = gap_sizes[i][1];
+      gaps = '{0, 5, 12, 40, (1 << n_real) / 2, (1 << n_real) - 4, (1 << n_real) + 30, 4000};
+      foreach (gaps[g]) begin
+        first = new(n_real, PAT_RANDOM, 1'b1);
+        send(first);
+        repeat (gaps[g]) @(posedge clk);
+        item = new(n_complex, PAT_RANDOM, 1'b0);
+        send(item);
+        wait_drained();
+        bound = 2 * (1 << n_real) + 4164 + ((item.claim_cycle < first.full_cycle) ? (1 << n_complex) + 13 : 0);
+        if (first.full_cycle - first.claim_cycle > bound) begin
+          failed++;
+          $error("real record of %0d points with a complex one of %0d read %0d cycles later: full %0d cycles after its claim, bound %0d",
+                 1 << n_real, 1 << n_complex, gaps[g], first.full_cycle - first.claim_cycle, bound);
+        end
+        $display("gap %0d, real %0d, complex %0d: real full after %0d cycles, complex after %0d", gaps[g], 1 << n_real,
+                 1 << n_complex, first.full_cycle - first.claim_cycle, item.full_cycle - item.claim_cycle);
+      end
+    end
+    exact_gap = 1'b0;
+    if (split_held == 0 || split_paused == 0) begin
+      failed++;
+      $error("split pass held %0d and paused %0d cycles, expected both", split_held, split_paused);
+    end
 
     // a claim in the cycle that releases the other buffer, every size in both modes
     fill_folds(0);
