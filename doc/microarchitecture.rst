@@ -197,11 +197,24 @@ because the forward pipeline cannot stall. Each buffer is two banks of
 2,048 words, bins below N_fft/2 in one and the rest in the other, so that the
 split pass reads bins k and N_fft − k in one cycle. In real mode the buffer is
 full only after the split pass, which reads a pair every second cycle and
-writes both results back nine cycles later. The split waits while a complex
-record is claimed but has not landed, because both would use the one
-statistics accumulator. This is safe only while the landing latency (4,144)
-exceeds the longest split pass (4,106 cycles from its start to its last bin),
-which an assertion checks.
+writes both results back nine cycles later. Its two bins reach the
+statistics 9 and 10 cycles after the read (``SPLIT_BIN_LATENCY``).
+
+A complex record feeds the statistics as it lands, so the split must stay off
+them meanwhile. Each buffer counts down from its claim, and ``complex_soon``
+is high from 10 cycles before the first bin of a complex record lands
+(``FWD_LAND_LATENCY`` after the claim) until its last bin has landed. While it
+is high the split issues no reads: a pass that has not started waits, and one
+under way pauses and resumes with the next pair. The real record is thus
+delayed by the complex record's N_fft plus 10 to 12 cycles, and only when the
+complex record is read within about N_fft + 10 cycles (of the real record)
+after the real record's read ends. For example, a 1,024-point complex record
+read 48 cycles after a 1,024-point real record delays the real spectrum by
+1,035 cycles. The statistics keep
+their peak and L1 bounds per buffer, so the bins of the two records can
+interleave in their pipeline, and each result names its buffer. Assertions
+check that the two sources never meet and that the hold was up 10 cycles
+before the first complex bin.
 
 Inverse input and output
 ------------------------

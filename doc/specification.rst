@@ -119,7 +119,10 @@ check passes when all three hold:
 
 The latency side bounds the time from a PRI's TLAST to the last output beat of
 its last record, without output backpressure, when consecutive TLAST beats are
-at least PRI_CYCLES apart. It is built from these terms:
+at least PRI_CYCLES apart. A PRI whose TLAST comes earlier is due PRI_CYCLES
+after the TLAST before it, and its bound runs from that time, as long as no
+record drops and no waveform frame starts between the two TLAST beats. It is
+built from these terms:
 
 * ``I = U·N_fft``, the length of one frame at the inverse input,
 * ``F = (1 + r)·N_fft + 4240``, from TLAST to the first word of the PRI's
@@ -141,9 +144,11 @@ after the first record at the larger of that and 2·I, and a single record left
 over at I.
 
 The N_fft term is the one-time extra when records switch from real to complex
-mode, because the split pass of a real record waits until a complex record
-read after it has landed. The check adds it to every configuration, since it
-does not know the mode of the records before it. The U·N_rec + 16,464 term
+mode. A complex record feeds the statistics as it lands, so the split pass of
+a real record read before it pauses while it lands, which delays the real
+record by at most N_fft + 12 cycles (the 12 come out of the margin of F). The
+check adds the term to every configuration, since it does not know the mode
+of the records before it. The U·N_rec + 16,464 term
 runs from the last frame's first word at the inverse input to the last output
 beat: 16,441 cycles through the inverse transform, U·N_rec − 1 cycles to the
 last emitted bin, 12 cycles through egress and 12 cycles of margin.
