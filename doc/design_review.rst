@@ -249,8 +249,10 @@ specification, so they are kept in the same form.
        split pass of the real record wait for it, about N_fft + 4,143
        cycles instead of the N_fft that the latency side adds.
      - Minor
-     - None in the design. The case needs TLAST beats closer than
-       PRI_CYCLES, which the latency side excludes, and covering it would
-       refuse the mission's point. Listed in the known issues.
-     - mode_switch seeds 1 and 2 (within the premise), seed 3 (outside it,
-       a known failure)
+     - The split pass now stops only while a complex record lands, from 10
+       cycles before its first bin to its last, and resumes where it
+       stopped. The statistics keep their bounds per buffer. The real record
+       is delayed by at most N_fft + 12 cycles, which the latency side's
+       N_fft term and the margin of F cover, so the budget is unchanged.
+     - tb.fwd seed 1 (complex records read 0 to 4,000 cycles after a real
+       one, at five size pairs), mode_switch seeds 1 to 3
