@@ -571,7 +571,7 @@ module fbk_wave
 
   // Published values hold while a slot is in use. The check is written once per slot rather than in a
   // generate loop because Verilator keeps a single $past register per module for a $past inside such a
-  // loop, so every slot would be compared with the last slot's history (dv/coverage/cases/past_in_generate.sv).
+  // loop, so every slot would be compared with the last slot's history.
 `ifdef FBK_ASSERTIONS_ON
   logic [1:0] info_in_use;
   slot_info_t [1:0] info_now;
