@@ -104,11 +104,16 @@ that every access but a CMD write completes in its second access cycle.
 Every top-level run starts the engine's flops and memories from random
 values, assertions stay on, and a cycle watchdog ends a hung run. Only the
 hardest units have their own testbenches: ``tb_fwd`` and ``tb_inv``
-(bit-exact at every size, with mixed sizes, stalls and resets) and
-``tb_rsqrt``. ``tb_inv`` also sends a run
+(bit-exact at every size, with mixed sizes, stalls and resets),
+``tb_rsqrt`` and ``tb_wave``. ``tb_inv`` also sends a run
 of 72 smallest frames back to back, which fills the frame-header FIFO past
 half. ``tb_fwd`` also starts a record in the cycle that releases the other
-spectrum buffer, twice at every size. The testbench also builds under Verilator.
+spectrum buffer, twice at every size, and reads complex records at set gaps
+after real ones so that they land before, during and after the real
+record's split pass. ``tb_wave`` sweeps ABORT cycle by cycle across the
+start of the waveform frame and its end, with the stall leaf low in about a
+quarter of the frame's cycles, and checks the cause and that nothing is
+written to an aborted slot. The testbench also builds under Verilator.
 
 Tests
 -----
@@ -124,6 +129,8 @@ Test                What it checks
 tb_fwd, tb_inv,     Both transforms word for word at every size, real and
 tb_rsqrt            complex mode, weak and full-scale records, and the
                     reciprocal square root at edge and random energies
+tb_wave             ABORT at every cycle around the waveform frame's start
+                    and end, and the spectrum shift of undisturbed frames
 mf_sizes            Complex MF at U = 1 for every N_fft with random M and N_rec
 dc_nyquist          Pure DC and pure Nyquist input
 m_limits            M = 0 and M at its largest legal value
@@ -175,6 +182,10 @@ port_edges          APB setup phase in the last cycle of reset, W1C clear of
 count_both          A PRI start in the cycle a record of the same slot leaves
                     egress, swept in single cycles around it
 zmf_stall           ZMF blind-range gains under 60% output backpressure
+range_ends          The largest replica at U·N_fft = 16,384 with every sample
+                    at full scale (E_u = 2^45 read back), N_fft 4,096 with
+                    U 4, N_fft 256 with U 8 and M 255, and a table beat at
+                    the replica table's last address
 swap_window         A TUSER beat at each offset from three cycles before to
                     three cycles after ``irq_o`` first shows SHADOW_READY,
                     with the set each PRI ran on and STATUS read in every
@@ -294,7 +305,7 @@ Coverage
 ``make coverage`` measures line, branch and cover-point coverage of the whole
 regression list under Verilator, since the simulator of ``make test`` counts
 none. It builds each testbench of the list once (``tb_top``, ``tb_fwd``,
-``tb_inv`` and ``tb_rsqrt``), runs every line of ``dv/tests/regress.txt``
+``tb_inv``, ``tb_rsqrt`` and ``tb_wave``), runs every line of ``dv/tests/regress.txt``
 with its seeds, random start and plusargs, ``COV_JOBS`` at a time (the core
 count unless given), merges the data and writes ``build/coverage/report.txt``.
 The float-model check of the file_case runs is left to ``make test``, but

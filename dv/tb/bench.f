@@ -8,5 +8,5 @@ dv/tb/fbk_tb_pkg.sv
 dv/tb/fbk_tb_feature_pkg.sv
 dv/tb/fbk_tb_cover_pkg.sv
 dv/tb/fbk_tb_soak_pkg.sv
-dv/tb/fbk_tb_probe_pkg.sv
+dv/tb/fbk_tb_range_pkg.sv
 dv/tb/tb_top.sv

@@ -1,5 +1,5 @@
-// Directed probes of the waveform unit and the table port at the ends of their ranges
-package fbk_tb_probe_pkg;
+// Directed tests of the waveform unit and the table port at the ends of their ranges
+package fbk_tb_range_pkg;
   timeunit 1ns;
   timeprecision 1ps;
 
@@ -11,7 +11,7 @@ package fbk_tb_probe_pkg;
   // The largest replica at the largest frame, every sample at -32768 in I and Q, so that E_u reaches
   // 2^45 and the energy carry runs on almost every sample. Then N_fft 256 with U 8 and M at its
   // largest for that size. Outputs and slot registers are scored by the model.
-  class fbk_test_probe_range_ends extends fbk_feature_test;
+  class fbk_test_range_ends extends fbk_feature_test;
     function new(fbk_env env);
       super.new(env, 40_000_000);
     endfunction
@@ -79,10 +79,10 @@ package fbk_tb_probe_pkg;
     endtask
   endclass
 
-  function automatic fbk_test create_probe_test(string name, fbk_env env);
-    fbk_test_probe_range_ends probe_range_ends;
+  function automatic fbk_test create_range_test(string name, fbk_env env);
+    fbk_test_range_ends range_ends;
     case (name)
-      "probe_range_ends": begin probe_range_ends = new(env); return probe_range_ends; end
+      "range_ends": begin range_ends = new(env); return range_ends; end
       default: return null;
     endcase
   endfunction

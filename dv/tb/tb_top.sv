@@ -8,7 +8,7 @@ module tb_top;
   import fbk_tb_feature_pkg::*;
   import fbk_tb_cover_pkg::*;
   import fbk_tb_soak_pkg::*;
-  import fbk_tb_probe_pkg::*;
+  import fbk_tb_range_pkg::*;
 
   // 533 MHz
   localparam realtime HALF_PERIOD = 0.938ns;
@@ -96,7 +96,7 @@ module tb_top;
     if (test == null) test = create_feature_test(name, env);
     if (test == null) test = create_cover_test(name, env);
     if (test == null) test = create_soak_test(name, env);
-    if (test == null) test = create_probe_test(name, env);
+    if (test == null) test = create_range_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
     $display("test %s, watchdog at %0d cycles", name, env.watchdog);
     // The test's own reset must come after the reset edge at 1 ps. Verilator merges assignments of one

@@ -1,4 +1,4 @@
-// Unit probe of the waveform unit: ABORT swept across wf_start and the end of the waveform frame,
+// Unit testbench of the waveform unit: ABORT swept across wf_start and the end of the waveform frame,
 // and the spectrum shift and exponent of undisturbed computations
 module tb;
   import fbk_pkg::*;
