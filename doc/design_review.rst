@@ -252,7 +252,18 @@ specification, so they are kept in the same form.
      - The split pass now stops only while a complex record lands, from 10
        cycles before its first bin to its last, and resumes where it
        stopped. The statistics keep their bounds per buffer. The real record
-       is delayed by at most N_fft + 12 cycles, which the latency side's
-       N_fft term and the margin of F cover, so the budget is unchanged.
+       is delayed by at most the complex record's N_fft + 12 cycles (R15).
      - tb.fwd seed 1 (complex records read 0 to 4,000 cycles after a real
        one, at five size pairs), mode_switch seeds 1 to 3
+   * - R15
+     - The review of the R14 fix: a commit that changes the mode to complex
+       and N_fft upwards at one PRI start pauses the last real record for
+       the larger record's landing, beyond the N_fft of the real set that
+       the latency side added. A 256-point real record read 10 cycles
+       before a 4,096-point complex one was delayed 4,107 cycles.
+     - Minor
+     - The latency side adds 4,096, the largest N_fft, to every
+       configuration, which the mission's point still passes (L = 159,584
+       of 159,900).
+     - tb.fwd seed 1 (256 then 4,096 points), budget, budget_latency,
+       commit_rules at the new need

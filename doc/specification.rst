@@ -115,7 +115,7 @@ check passes when all three hold:
   read to the end of its inverse frame:
   ``C · ((1 + r)·N_fft + 4160 + U·N_fft) <= 2 · PRI_CYCLES``,
 * latency side, below: ``L <= PRI_CYCLES`` and
-  ``L + G + N_fft + I + 16384 <= 2 · PRI_CYCLES``.
+  ``L + G + 4096 + I + 16384 <= 2 · PRI_CYCLES``.
 
 The latency side bounds the time from a PRI's TLAST to the last output beat of
 its last record, without output backpressure, when consecutive TLAST beats are
@@ -129,7 +129,7 @@ built from these terms:
   first channel frame at the inverse input,
 * ``G = floor((C − 1)/2) · (I + max(I, F)) + ((C − 1) mod 2) · I``, from that
   word to the first word of the PRI's last channel frame,
-* ``L = F + G + N_fft + U·N_rec + 16464``, from TLAST to the last output beat.
+* ``L = F + G + 4096 + U·N_rec + 16464``, from TLAST to the last output beat.
 
 F holds 11 cycles for the record bank to close and the first read to start,
 N_fft + 4,153 for the forward transform to fill a spectrum buffer, N_fft + 11
@@ -143,21 +143,25 @@ records takes up to I + F cycles at the inverse input. G counts each pair
 after the first record at the larger of that and 2·I, and a single record left
 over at I.
 
-The N_fft term is the one-time extra when records switch from real to complex
+The 4,096 term is the one-time extra when records switch from real to complex
 mode. A complex record feeds the statistics as it lands, so the split pass of
-a real record read before it pauses while it lands, which delays the real
-record by at most N_fft + 12 cycles (the 12 come out of the margin of F). The
-check adds the term to every configuration, since it does not know the mode
-of the records before it. The U·N_rec + 16,464 term
-runs from the last frame's first word at the inverse input to the last output
-beat: 16,441 cycles through the inverse transform, U·N_rec − 1 cycles to the
-last emitted bin, 12 cycles through egress and 12 cycles of margin.
+a real record read before it pauses while it lands. That delays the real
+record by at most the complex record's N_fft + 12 cycles (the 12 come out of
+the margin of F). The check adds the largest N_fft to every configuration,
+because a register or waveform commit can change the mode and the size at one
+PRI start, and the check does not know the sets that come before and after
+it.
+
+The U·N_rec + 16,464 term runs from the last frame's first word at the
+inverse input to the last output beat: 16,441 cycles through the inverse
+transform, U·N_rec − 1 cycles to the last emitted bin, 12 cycles through
+egress and 12 cycles of margin.
 
 The second condition covers a waveform frame of up to 16,384 words that
 starts directly after a PRI's last channel frame. It ends at most
-F + G + N_fft + I + 16,384 cycles after that PRI's TLAST. The next PRI's
+F + G + 4,096 + I + 16,384 cycles after that PRI's TLAST. The next PRI's
 first channel frame is due F cycles after its own TLAST, at least PRI_CYCLES
-later, so it is delayed by at most G + N_fft + I + 16,384 − PRI_CYCLES.
+later, so it is delayed by at most G + 4,096 + I + 16,384 − PRI_CYCLES.
 
 The start rule of the waveform frame (Waveform slots and commits, below) keeps
 every other start outside the normal flow of PRIs. A frame that has waited
@@ -169,8 +173,8 @@ does not cover it.
 
 The mission's operating point (eight channels, N_fft = 2,048, U = 8,
 N_rec = 2,000, PRI_CYCLES = 159,900) passes all three in both modes. Its
-latency side gives L = 157,536 in real mode and 155,488 in complex mode, and
-the second condition needs 307,040 and 304,992 against 319,800.
+latency side gives L = 159,584 in real mode and 157,536 in complex mode, and
+the second condition needs 311,136 and 309,088 against 319,800.
 
 The ZMF condition keeps the circular read of the last bins on the blanked
 zeros. Without it an echo just after M would wrap into the far bins of the

@@ -1249,10 +1249,10 @@ package fbk_model_pkg;
       spread = 0;
       if (chans >= 1)
         spread = ((chans - 1) / 2) * (frame + ((frame > first) ? frame : first)) + ((chans - 1) % 2) * frame;
-      latency = first + spread + nf + un * n_rec + 16464;
+      latency = first + spread + longint'(FWD_MAX_N) + un * n_rec + 16464;
 
       return inv_need <= 19 * pri && fwd_need <= 2 * pri && latency <= pri &&
-             latency + spread + nf + frame + 16384 <= 2 * pri;
+             latency + spread + longint'(FWD_MAX_N) + frame + 16384 <= 2 * pri;
     endfunction
 
     // The ZMF window multiplies its first U·M bins by loaded gain entries

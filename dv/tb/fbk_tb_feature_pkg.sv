@@ -795,7 +795,7 @@ package fbk_tb_feature_pkg;
       show(cfg);
       check(cfg.budget_inverse() == 155217, $sformatf("inverse-side minimum %0d, 155,217 by the formula",
                                                       cfg.budget_inverse()));
-      check(cfg.budget_latency() == 157536, $sformatf("latency-side minimum %0d, 157,536 by the formula",
+      check(cfg.budget_latency() == 159584, $sformatf("latency-side minimum %0d, 159,584 by the formula",
                                                       cfg.budget_latency()));
       try_commit(cfg, replica, 1, "mission point");
       edge_commit(cfg, replica, cfg.budget_latency(), "latency side");
@@ -822,7 +822,7 @@ package fbk_tb_feature_pkg;
       try_reg_commit(cfg, 1, "mission point");
       edge_reg_commit(cfg, cfg.budget_latency(), "latency side");
       cfg.real_mode = 0;
-      check(cfg.budget_latency() == 155488, $sformatf("complex-mode latency-side minimum %0d, 155,488 by the formula",
+      check(cfg.budget_latency() == 157536, $sformatf("complex-mode latency-side minimum %0d, 157,536 by the formula",
                                                       cfg.budget_latency()));
       edge_reg_commit(cfg, cfg.budget(), "complex mode");
       cfg.n_rec = 1000;
@@ -2447,7 +2447,7 @@ package fbk_tb_feature_pkg;
       first = (1 + cfg.real_mode) * cfg.nfft() + 4240;
       spread = ((cfg.num_ch() - 1) / 2) * (frame + ((frame > first) ? frame : first)) +
                ((cfg.num_ch() - 1) % 2) * frame;
-      return first + spread + cfg.nfft() + longint'(cfg.upsample()) * cfg.n_rec + 16464;
+      return first + spread + longint'(FWD_MAX_N) + longint'(cfg.upsample()) * cfg.n_rec + 16464;
     endfunction
 
     // TLAST to the first channel frame at the inverse input, without the margin the budget adds

@@ -135,8 +135,8 @@ package fbk_tb_pkg;
       spread = 0;
       if (num_ch() > 0)
         spread = ((num_ch() - 1) / 2) * (frame + ((frame > first) ? frame : first)) + ((num_ch() - 1) % 2) * frame;
-      latency = first + spread + nfft() + longint'(upsample()) * n_rec + 16464;
-      with_frame = (latency + spread + nfft() + frame + 16384 + 1) / 2;
+      latency = first + spread + longint'(FWD_MAX_N) + longint'(upsample()) * n_rec + 16464;
+      with_frame = (latency + spread + longint'(FWD_MAX_N) + frame + 16384 + 1) / 2;
       return (latency > with_frame) ? latency : with_frame;
     endfunction
 

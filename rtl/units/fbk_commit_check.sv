@@ -40,6 +40,8 @@ module fbk_commit_check
   localparam int unsigned FIRST_CYCLES = 4240;
   localparam int unsigned TAIL_CYCLES = 16464;
   localparam int unsigned LAT_HEAD = FIRST_CYCLES + TAIL_CYCLES;
+  // One-time pause of a real record's split for a complex record of any size
+  localparam int unsigned SWITCH_CYCLES = FWD_MAX_N;
   localparam int unsigned PAIR_W = 2;
 
   logic [   DEPTH-1:0] valid_q;
@@ -177,14 +179,15 @@ module fbk_commit_check
     fwd_frame_d = (FRAME_W'(nfft_q) << real_q) + FRAME_W'(span_q) + FRAME_W'(FWD_HOLD);
 
     // Latency terms: F, U*N_rec with the constants (and the waveform frame for
-    // the second condition), (2 + r)*N_fft, N_fft + U*N_fft, and the C - 1
+    // the second condition), the switch term plus (1 + r)*N_fft, the switch
+    // term plus U*N_fft, and the C - 1
     // records after the first as pairs and one left over. For C = 8 the low
     // three bits of C - 1 are 7, as they must be.
     first_d = (BUDGET_W'(nfft_q) << real_q) + BUDGET_W'(FIRST_CYCLES);
     head_d = emit_q + BUDGET_W'(LAT_HEAD);
     head_wave_d = emit_q + BUDGET_W'(LAT_HEAD + WF_RESERVE);
-    nfft_sum_d = BUDGET_W'(nfft_q) + (BUDGET_W'(nfft_q) << real_q);
-    frame_sum_d = BUDGET_W'(nfft_q) + BUDGET_W'(span_q);
+    nfft_sum_d = BUDGET_W'(SWITCH_CYCLES) + (BUDGET_W'(nfft_q) << real_q);
+    frame_sum_d = BUDGET_W'(SWITCH_CYCLES) + BUDGET_W'(span_q);
     later_d = chans_q[2:0] - 3'd1;
   end
 
