@@ -206,11 +206,11 @@ is high from 10 cycles before the first bin of a complex record lands
 (``FWD_LAND_LATENCY`` after the claim) until its last bin has landed. While it
 is high the split issues no reads: a pass that has not started waits, and one
 under way pauses and resumes with the next pair. The real record is thus
-delayed by the complex record's N_fft plus 10 to 12 cycles, and only when the
+delayed by up to the complex record's N_fft + 11 cycles, and only when the
 complex record is read within about N_fft + 10 cycles (of the real record)
 after the real record's read ends. For example, a 1,024-point complex record
 read 48 cycles after a 1,024-point real record delays the real spectrum by
-1,035 cycles. The statistics keep
+about 1,035 cycles. The statistics keep
 their peak and L1 bounds per buffer, so the bins of the two records can
 interleave in their pipeline, and each result names its buffer. Assertions
 check that the two sources never meet and that the hold was up 10 cycles
