@@ -555,7 +555,8 @@ package fbk_model_pkg;
     bit  short_counted;
   endclass
 
-  // An input-stream cause, counted and raised two cycles after its beat
+  // A cause counted and raised some cycles after the port event behind it: an input beat, or the end
+  // of a table burst
   class fbk_stream_event;
     longint      due;
     longint      beat_cycle;
@@ -566,6 +567,7 @@ package fbk_model_pkg;
   // What a register read returns: the value held in its first access cycle
   typedef struct packed {
     bit [IRQ_W-1:0] irq;
+    bit [IRQ_W-1:0] enable;
     int             framing;
     int             inact;
     int             short_pri;
@@ -645,21 +647,19 @@ package fbk_model_pkg;
     bit [3:0]  cause_cands[$];
     bit [3:0]  cause_future[$];
 
-    // Counters kept as ranges where the outcome depends on timing or an open reading
-    int        refused_lo, refused_hi;
-    int        wlast_lo, wlast_hi;
+    // Counters
+    int        cnt_refused;
+    int        cnt_wlast;
     int        cnt_framing;
     int        cnt_inact;
     int        cnt_short;
     int        overrun_known;
     bit [SEQ_W-1:0] pri_seq;
 
-    // Input-stream events not yet due, the register view of this cycle and of the last, and the
-    // last cycle a table burst was counted
+    // Events not yet due, and the register view of this cycle and of the last
     fbk_stream_event stream_events[$];
     reg_view_t view_now;
     reg_view_t view_prev;
-    longint    tbl_event_cycle;
 
     // Noise registers: published values, the words captured by a NOISE_LO read, and how
     // many records (in output order, dropped PRIs left out) have surely published
@@ -778,10 +778,8 @@ package fbk_model_pkg;
       cause_cands.delete();
       cause_cands.push_back(CAUSE_NONE);
       cause_future.delete();
-      refused_lo = 0;
-      refused_hi = 0;
-      wlast_lo = 0;
-      wlast_hi = 0;
+      cnt_refused = 0;
+      cnt_wlast = 0;
       cnt_framing = 0;
       cnt_inact = 0;
       cnt_short = 0;
@@ -790,7 +788,6 @@ package fbk_model_pkg;
       stream_events.delete();
       view_now = '0;
       view_prev = '0;
-      tbl_event_cycle = -10;
       for (int c = 0; c < NUM_CH; c++) begin
         noise_sum[c] = 0;
         noise_count[c] = 0;
@@ -836,11 +833,12 @@ package fbk_model_pkg;
     function reg_view_t current_view();
       reg_view_t v;
       v.irq = irq_val;
+      v.enable = irq_enable;
       v.framing = cnt_framing;
       v.inact = cnt_inact;
       v.short_pri = cnt_short;
-      v.refused = refused_hi;
-      v.wlast = wlast_hi;
+      v.refused = cnt_refused;
+      v.wlast = cnt_wlast;
       return v;
     endfunction
 
@@ -859,6 +857,16 @@ package fbk_model_pkg;
       stream_events.push_back(e);
     endfunction
 
+    // A refused or WLAST fault of a table burst that ends in this cycle counts at the next edge
+    function void burst_event(int cause);
+      fbk_stream_event e;
+      e = new();
+      e.due = cycles + 1;
+      e.beat_cycle = cycles;
+      e.cause = cause;
+      stream_events.push_back(e);
+    endfunction
+
     // Events of this cycle that were decided earlier. Called before any port event of the cycle, so
     // that they win over a W1C clear completing in the same cycle.
     function void due_events();
@@ -873,6 +881,8 @@ package fbk_model_pkg;
         case (e.cause)
           IRQ_FRAMING: cnt_framing++;
           IRQ_DROP_INACTIVE: cnt_inact++;
+          IRQ_REFUSED_WRITE: cnt_refused++;
+          IRQ_WLAST: cnt_wlast++;
           default: begin
             if (e.pri.dropped) continue;
             cnt_short++;
@@ -1274,11 +1284,21 @@ package fbk_model_pkg;
       return rs;
     endfunction
 
-    // A refused commit reports the first failing cause through CAUSE and COMMIT_REFUSED only
+    // A refused commit reports the first failing cause through CAUSE and COMMIT_REFUSED only. Both are
+    // set at the edge before the one that completes the access, so irq_o already shows the bit in this
+    // cycle. No other access can complete at that edge, so no W1C clear meets it.
     function void refuse_commit(bit [3:0] causes[$]);
+      int s;
       cause_cands.delete();
       cause_cands.push_back(causes[0]);
-      raise(IRQ_COMMIT_REFUSE);
+      irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
+      irq_event_prev[IRQ_COMMIT_REFUSE] = 1'b1;
+      view_now.irq[IRQ_COMMIT_REFUSE] = 1'b1;
+
+      // irq_o of this cycle was taken for READY before the model knew of the refusal
+      for (s = 0; s < 2; s++)
+        if (ready_cycle[s] == cycles && irq_enable[IRQ_COMMIT_REFUSE])
+          $error("model: slot %0d READY taken from irq_o in cycle %0d, which a refused commit also raised", s, cycles);
     endfunction
 
     // Commands; returns PSLVERR
@@ -1287,8 +1307,7 @@ package fbk_model_pkg;
       wavecfg_t wc;
       int s;
       if (!(value == 32'd1 || value == 32'd2 || value == 32'd4)) begin
-        refused_lo++;
-        refused_hi++;
+        cnt_refused++;
         raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
@@ -1671,24 +1690,20 @@ package fbk_model_pkg;
       return v;
     endfunction
 
-    // PRI_SEQ and the active set after a PRI start. The interface times the start in STATUS only, so a
-    // read that STATUS would show from before a start may return either side of it.
-    function bit start_read(bit [11:0] addr, bit [31:0] rdata, output bit [31:0] v);
-      start_regs_t now;
-      bit found;
-      now.seq = pri_seq;
-      now.act_valid = act_valid;
-      now.act_slot = act_slot;
-      now.act_rs = act_rs;
-      v = start_reg(addr, now, slot_cfg[act_slot]);
+    // PRI_SEQ and the active set change with STATUS, so a read shows a PRI start from the third cycle
+    // after its TUSER beat
+    function bit [31:0] start_read(bit [11:0] addr);
+      start_regs_t held_regs;
       void'(status_visible());
-      if (start_regs.size() == 0) return 1'b1;
-      found = rdata == v;
-      foreach (start_regs[i])
-        if (rdata == start_reg(addr, start_regs[i], slot_cfg[start_regs[i].act_slot])) found = 1'b1;
-      if (!found) $error("model: read %03h returned %08h, expected %08h or a value from before the PRI start in cycle %0d",
-                         addr, rdata, v, start_cycles[0]);
-      return 1'b0;
+      if (start_regs.size() != 0) begin
+        held_regs = start_regs[0];
+      end else begin
+        held_regs.seq = pri_seq;
+        held_regs.act_valid = act_valid;
+        held_regs.act_slot = act_slot;
+        held_regs.act_rs = act_rs;
+      end
+      return start_reg(addr, held_regs, slot_cfg[held_regs.act_slot]);
     endfunction
 
     // Register read value; valid is cleared where timing decides it
@@ -1711,12 +1726,6 @@ package fbk_model_pkg;
           bit [IRQ_W-1:0] later;
           mask = irq_timing_mask();
           if (noise_tracked) mask[IRQ_NOISE_READY] = 1'b0;
-
-          // The interface leaves open when a table burst counts against its B response
-          if (tbl_event_cycle >= cycles - 1) begin
-            mask[IRQ_REFUSED_WRITE] = 1'b1;
-            mask[IRQ_WLAST] = 1'b1;
-          end
           held_irq = view_prev.irq;
           v[IRQ_W-1:0] = held_irq;
           if (mask != 0) begin
@@ -1759,8 +1768,7 @@ package fbk_model_pkg;
         REG_SH_NFFT: v[3:0] = sh_nfft;
         REG_SH_U: v[1:0] = sh_u;
         REG_SH_LU: v[14:0] = sh_lu;
-        REG_ACT_M, REG_ACT_NREC, REG_ACT_MODE, REG_ACT_CHMASK, REG_ACT_WAVE, REG_PRI_SEQ:
-          valid = start_read(addr, rdata, v);
+        REG_ACT_M, REG_ACT_NREC, REG_ACT_MODE, REG_ACT_CHMASK, REG_ACT_WAVE, REG_PRI_SEQ: v = start_read(addr);
         REG_SLOT0_EU_LO, REG_SLOT0_EU_HI, REG_SLOT0_G, REG_SLOT1_EU_LO, REG_SLOT1_EU_HI, REG_SLOT1_G: begin
           int s;
           s = addr[4];
@@ -1803,20 +1811,8 @@ package fbk_model_pkg;
         end
         REG_CNT_INACT: v = clamp16(view_prev.inact);
         REG_CNT_FRAMING: v = clamp16(view_prev.framing);
-        REG_CNT_REFUSED: begin
-          v = clamp16(view_prev.refused);
-          if (tbl_event_cycle >= cycles - 1) begin
-            valid = 1'b0;
-            void'(check_range("CNT_REFUSED", view_prev.refused, refused_hi, rdata));
-          end
-        end
-        REG_CNT_WLAST: begin
-          v = clamp16(view_prev.wlast);
-          if (tbl_event_cycle >= cycles - 1) begin
-            valid = 1'b0;
-            void'(check_range("CNT_WLAST", view_prev.wlast, wlast_hi, rdata));
-          end
-        end
+        REG_CNT_REFUSED: v = clamp16(view_prev.refused);
+        REG_CNT_WLAST: v = clamp16(view_prev.wlast);
         default: v = '0;
       endcase
     endfunction
@@ -1843,6 +1839,13 @@ package fbk_model_pkg;
                           REG_SH_NFFT, REG_SH_U, REG_SH_LU};
     endfunction
 
+    // The shadow slot is not FREE in the first access cycle of an access that completes now
+    function bit first_cycle_busy();
+      bit [31:0] status;
+      status = status_visible();
+      return status_slot(status, status[9]) != SLOT_FREE;
+    endfunction
+
     function bit apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                             bit [31:0] rdata, output bit [31:0] pred_rdata, output bit pred_valid);
       pred_rdata = '0;
@@ -1852,8 +1855,7 @@ package fbk_model_pkg;
       // reads
       if (!write) begin
         if (!mapped(addr)) begin
-          refused_lo++;
-          refused_hi++;
+          cnt_refused++;
           raise(IRQ_REFUSED_WRITE);
           return 1'b1;
         end
@@ -1863,14 +1865,12 @@ package fbk_model_pkg;
 
       // writes
       if (!mapped(addr) || !writable(addr) || strb != 4'hf) begin
-        refused_lo++;
-        refused_hi++;
+        cnt_refused++;
         raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
-      if (addr inside {REG_SH_NFFT, REG_SH_U, REG_SH_LU} && slot_state[shadow_slot()] != SLOT_FREE) begin
-        refused_lo++;
-        refused_hi++;
+      if (addr inside {REG_SH_NFFT, REG_SH_U, REG_SH_LU} && first_cycle_busy()) begin
+        cnt_refused++;
         raise(IRQ_REFUSED_WRITE);
         return 1'b1;
       end
@@ -1901,6 +1901,11 @@ package fbk_model_pkg;
     endfunction
 
     // Table port
+
+    // A burst as far as the W beat that ends it: its WLAST beat, an early WLAST, or beat AWLEN without
+    // WLAST. Returns the response that its B must carry. The interface does not say whether an AW taken
+    // in the cycle a COMMIT or ABORT completes sees the slot before or after it, so the shadow slot is
+    // taken as it stands at that last beat.
     function bit [1:0] tbl_burst(bit [31:0] awaddr, bit [7:0] awlen, bit [2:0] awsize, bit [1:0] awburst,
                                  bit [63:0] wdata[$], bit [7:0] wstrb[$], bit wlast[$]);
       int s, sel, off, table_bytes, beats, entry_bytes, start, stop, written;
@@ -1920,15 +1925,8 @@ package fbk_model_pkg;
       foreach (wlast[i]) if (wlast[i] != (i == beats - 1)) wlast_bad = 1'b1;
 
       if (refuse) begin
-        refused_lo++;
-        refused_hi++;
-        raise(IRQ_REFUSED_WRITE);
-        tbl_event_cycle = cycles;
-        if (wlast_bad) begin
-          wlast_lo++;
-          wlast_hi++;
-          raise(IRQ_WLAST);
-        end
+        burst_event(IRQ_REFUSED_WRITE);
+        if (wlast_bad) burst_event(IRQ_WLAST);
         return 2'b10;
       end
 
@@ -1954,22 +1952,14 @@ package fbk_model_pkg;
 
       // Every burst that ends with SLVERR counts as refused
       if (wlast_bad) begin
-        wlast_lo++;
-        wlast_hi++;
-        raise(IRQ_WLAST);
-        refused_lo++;
-        refused_hi++;
-        raise(IRQ_REFUSED_WRITE);
-        tbl_event_cycle = cycles;
+        burst_event(IRQ_WLAST);
+        burst_event(IRQ_REFUSED_WRITE);
         gain_len[s] = 0;
         rep_len[s] = 0;
         return 2'b10;
       end
       if (strobe_bad) begin
-        refused_lo++;
-        refused_hi++;
-        raise(IRQ_REFUSED_WRITE);
-        tbl_event_cycle = cycles;
+        burst_event(IRQ_REFUSED_WRITE);
         return 2'b10;
       end
 

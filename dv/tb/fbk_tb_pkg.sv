@@ -464,6 +464,11 @@ package fbk_tb_pkg;
     longint unsigned aw_cycle;
     longint unsigned b_cycle;
 
+    // As the monitor sees it: the end of the burst and the response due
+    bit          ended;
+    longint unsigned end_cycle;
+    bit [1:0]    pred_resp;
+
     // Beats as AWLEN says, WLAST on the last
     function void add_beats(bit [63:0] beat_data[$], int unsigned gap_pct);
       foreach (beat_data[b]) begin
@@ -906,7 +911,7 @@ package fbk_tb_pkg;
         open.push_back(b);
       end
 
-      // data
+      // data, and the model's outcome at the beat that ends the burst
       if (vif.wvalid && vif.wready) begin
         if (w_burst >= open.size()) begin
           check(0, "W beat taken before its AW");
@@ -915,6 +920,11 @@ package fbk_tb_pkg;
           b.data.push_back(vif.wdata);
           b.strb.push_back(vif.wstrb);
           b.last.push_back(vif.wlast);
+          if (!b.ended && (vif.wlast || b.data.size() == int'(b.len) + 1)) begin
+            b.ended = 1;
+            b.end_cycle = cycle;
+            b.pred_resp = model.tbl_burst(b.addr, b.len, b.size, b.burst, b.data, b.strb, b.last);
+          end
           if (vif.wlast) w_burst++;
         end
       end
@@ -926,7 +936,9 @@ package fbk_tb_pkg;
         end else begin
           b = open.pop_front();
           w_burst--;
-          pred = model.tbl_burst(b.addr, b.len, b.size, b.burst, b.data, b.strb, b.last);
+          pred = b.pred_resp;
+          check(cycle > b.end_cycle, $sformatf("table burst at %08h: B response in cycle %0d, after its end in cycle %0d",
+                                               b.addr, cycle, b.end_cycle));
           check(vif.bresp === pred, $sformatf("table burst at %08h len %0d size %0d burst %0d beats %0d: BRESP %0d, model %0d",
                                               b.addr, b.len, b.size, b.burst, b.data.size(), vif.bresp, pred));
           check(vif.bid === b.id, $sformatf("BID %0d, AWID %0d", vif.bid, b.id));
