@@ -114,7 +114,8 @@ package fbk_tb_soak_pkg;
     longint unsigned starts_total;
     fbk_pri      last_pushed;
     longint unsigned irq_checked;
-    int unsigned irq_short_miss;
+    longint unsigned irq_missed;
+    int unsigned irq_rises[IRQ_W];
 
     fbk_replica  rep_last;
 
@@ -167,57 +168,53 @@ package fbk_tb_soak_pkg;
     endtask
 
     // irq_o against the model's IRQ_STATUS and IRQ_ENABLE whenever every enabled cause is one whose
-    // timing the model knows. The model state after the events of one cycle is what irq_o shows in the
-    // next. A disagreement of one or two cycles is only counted, since the model places some events (a
-    // drop or swap at a PRI start) at the beat that causes them. Causes whose timing the model leaves open
-    // are not checked here, because asking the model which they are walks every PRI of the epoch.
+    // timing the model knows. irq_o is taken after the model has seen the cycle's port events, and is
+    // compared with the bits the model holds for that cycle, because a refused commit sets its bit at
+    // the edge before the access that reports it. Causes whose timing the model leaves open are not
+    // checked here, because asking the model which they are walks every PRI of the epoch.
     localparam bit [IRQ_W-1:0] IRQ_TIMED = (1 << IRQ_DROP_INACTIVE) | (1 << IRQ_FRAMING) | (1 << IRQ_REFUSED_WRITE) |
                                            (1 << IRQ_WLAST) | (1 << IRQ_COMMIT_REFUSE) | (1 << IRQ_SWAP_DONE);
 
     task check_irq();
-      bit          pred;
-      bit          known;
-      int unsigned disagree;
-      int          s;
-      bit [IRQ_W-1:0] pred_val;
-      bit [IRQ_W-1:0] pred_enable;
+      bit known;
+      bit pred;
+      bit agreed;
+      int s;
+      bit [IRQ_W-1:0] shown;
+      bit [IRQ_W-1:0] shown_last;
       known = 0;
-      disagree = 0;
+      agreed = 1;
+      shown_last = '0;
       forever begin
         @(negedge env.sys.clk_i);
         #0.01;
         if (!env.sys.rst_ni || env.cycles_out_of_reset < RESET_LATENCY + 1) begin
           known = 0;
-          disagree = 0;
+          agreed = 1;
           continue;
         end
         if (known) begin
+          shown = env.model.view_now.irq & env.model.view_now.enable;
+          pred = |shown;
           irq_checked++;
+          for (int b = 0; b < IRQ_W; b++) if (shown[b] && !shown_last[b]) irq_rises[b]++;
+          shown_last = shown;
           if (env.sys.irq !== pred) begin
-            disagree++;
-            if (disagree == 1 && irq_short_miss < 5)
-              info($sformatf("irq_o %b, model %b from IRQ_STATUS %03h and IRQ_ENABLE %03h", env.sys.irq, pred,
-                             pred_val, pred_enable));
-            if (disagree == 3)
-              check(0, $sformatf("irq_o %b for 3 cycles, model %b (IRQ_STATUS %03h, IRQ_ENABLE %03h)", env.sys.irq,
-                                 pred, env.model.irq_val, env.model.irq_enable));
+            irq_missed++;
+            if (agreed)
+              check(0, $sformatf("irq_o %b, model %b from IRQ_STATUS %03h and IRQ_ENABLE %03h", env.sys.irq, pred,
+                                 env.model.view_now.irq, env.model.view_now.enable));
+            agreed = 0;
           end else begin
-            if (disagree > 0 && disagree < 3) begin
-              irq_short_miss++;
-              if (irq_short_miss <= 5)
-                info($sformatf("irq_o off the model for %0d cycles up to here, IRQ_STATUS %03h, IRQ_ENABLE %03h",
-                               disagree, env.model.irq_val, env.model.irq_enable));
-            end
-            disagree = 0;
+            agreed = 1;
           end
         end else begin
-          disagree = 0;
+          shown_last = '1;
         end
-        pred_val = env.model.irq_val;
-        pred_enable = env.model.irq_enable;
+
+        // Whether the bits the model will hold for the next cycle are exact
         known = (env.model.irq_enable & ~IRQ_TIMED) == 0 && (env.model.irq_unknown & env.model.irq_enable) == 0 &&
                 !(env.model.irq_enable[IRQ_COMMIT_REFUSE] && env.model.computing_slot(s));
-        pred = |(env.model.irq_val & env.model.irq_enable);
       end
     endtask
 
@@ -515,6 +512,9 @@ package fbk_tb_soak_pkg;
                       bad.pri_cycles, causes.size() ? causes[0] : 0, cause));
       if (wave) write_sizes(bad);
       write_regset(bad);
+
+      // Clear COMMIT_REFUSED first, so that check_irq sees the cycle in which the refusal sets it
+      write(REG_IRQ_STATUS, 32'd1 << IRQ_COMMIT_REFUSE);
       command(wave ? CMD_WAVE_COMMIT : CMD_REG_COMMIT, err);
       check(err, $sformatf("%s commit of %s at PRI_CYCLES %0d refused", wave ? "waveform" : "register", bad.sprint(),
                            bad.pri_cycles));
@@ -1117,7 +1117,10 @@ package fbk_tb_soak_pkg;
       info($sformatf("soak tally: %0d swaps (%0d with old records in flight), %0d aborts, %0d resets, %0d stalls across a PRI start, %0d commits in a PRI, %0d overrun bursts, %0d framing injections, %0d clean groups",
                      t_swaps, t_swaps_in_flight, t_aborts, t_resets, t_stalls, t_burst_commits, t_overrun_bursts,
                      t_framing_injected, t_clean_groups));
-      info($sformatf("soak tally: irq_o checked in %0d cycles, %0d short disagreements", irq_checked, irq_short_miss));
+      info($sformatf("soak tally: irq_o checked in %0d cycles, %0d off the model", irq_checked, irq_missed));
+      info($sformatf("soak tally: enabled bits rising in checked cycles: DROP_INACTIVE %0d FRAMING %0d REFUSED_WRITE %0d WLAST %0d COMMIT_REFUSED %0d SWAP_DONE %0d",
+                     irq_rises[IRQ_DROP_INACTIVE], irq_rises[IRQ_FRAMING], irq_rises[IRQ_REFUSED_WRITE],
+                     irq_rises[IRQ_WLAST], irq_rises[IRQ_COMMIT_REFUSE], irq_rises[IRQ_SWAP_DONE]));
       for (int f = 0; f < SOAK_FEATURES; f++) begin
         soak_feature_e feature;
         feature = soak_feature_e'(f);
