@@ -212,22 +212,30 @@ Verification gaps
        published once its record's last beat has left and the output is
        empty, which is early by the few cycles the estimator takes.
    * - Interrupt timing in the soak
-     - random_soak compares ``irq_o`` with the model and fails only on a
-       difference that lasts three cycles. The model raises COMMIT_REFUSED
-       one cycle later than the interface states (*Flameback-DPC
-       interface*, Swap and status timing), which the five runs of ``make
-       test`` showed three times. Any other fault of ``irq_o`` that lasts one
-       or two cycles would be missed in the same way.
+     - random_soak compares ``irq_o`` with the model exactly and fails on a
+       difference of one cycle, but only in cycles in which every enabled
+       cause is DROP_INACTIVE, FRAMING, REFUSED_WRITE, WLAST, SWAP_DONE or
+       COMMIT_REFUSED. The cycles of SATURATION, SHORT_PRI, DROP_OVERRUN,
+       NOISE_READY and SHADOW_READY depend on egress and on the waveform
+       computation, which the model cannot see at the ports, and COMMIT_REFUSED
+       is left out while a computation runs, because it can end with
+       ZERO_ENERGY at any cycle. The soak does not see a fault of ``irq_o``
+       in those cycles. The soak sends no faulty table burst, so the count
+       edge of a refused or WLAST burst is compared only where a feature test
+       happens to read or sample between that edge and the B response.
    * - Register timing left open
      - The moment CNT_RECORDS counts and a retired slot turns FREE while its
        records are in flight is not visible at the ports, so the model takes
        STATUS and the counter as read within the bounds the interface gives.
-       Whether the checks of a table AW and a commit use the shadow slot
-       state of the access's first or last cycle is not stated, and the
-       model assumes the last. The model still accepts either value for a
-       read of PRI_SEQ or an ACT register within three cycles of a PRI start,
-       and for a refused burst's count around its B response, although the
-       interface now times both exactly.
+       Whether the checks of a commit use the shadow slot state of the
+       access's first or last cycle is not stated, and the model assumes the
+       last. Nor is it stated whether an AW taken in the cycle in which a
+       COMMIT completes sees the slot before or after the commit. The engine
+       refuses such a burst as if the slot were already COMPUTING
+       (commit_mid_burst seeds 1 and 2), so the model decides a burst on the
+       shadow slot as it holds it at the W beat that ends the burst. Reads of
+       PRI_SEQ and the ACT registers, and the counts and interrupt bits of a
+       refused or WLAST burst, are checked exactly.
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist, without delays and from X only, in 14 and 29

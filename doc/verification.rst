@@ -43,20 +43,33 @@ stream causes (DROP_OVERRUN, DROP_INACTIVE, FRAMING and SHORT_PRI) are queued
 when their beat is seen and are counted and raised two cycles later, or three
 for the second SHORT_PRI of a TUSER beat that is itself a one-beat short PRI.
 A read of IRQ_STATUS, CNT_FRAMING or CNT_INACT in those cycles is checked
-exactly. The interface now times the count of a refused table burst from its last W
-beat, but the model still accepts a read that completes in the cycle of the
-burst's B response or the cycle after with the count or without it.
+exactly.
+
+A refused register access counts and sets REFUSED_WRITE at the edge that
+completes it. A refused commit sets COMMIT_REFUSED and CAUSE one edge earlier,
+so ``irq_o`` already shows the bit in the cycle in which PREADY is high. The
+model only learns of the refusal from that completed access, so it then sets
+the bit in the state it holds for the current cycle as well. No other access
+can complete at the edge before, so no W1C clear can meet it. A table burst
+is scored at the W beat that ends it: its WLAST beat, an early WLAST, or beat
+AWLEN without WLAST. With that beat in cycle w, CNT_REFUSED, CNT_WLAST and
+their interrupt bits count at edge w + 1, whenever the B response comes, and
+the monitor checks that the B handshake is no earlier than that edge.
+Whether the burst is refused for its slot is decided on the shadow slot as
+the model holds it at that beat, because the interface does not say whether
+an AW taken in the cycle in which a COMMIT completes sees the slot before or
+after the commit. A write of SH_NFFT, SH_U or SH_LU is decided on the shadow
+slot of its first access cycle, as the interface states.
 
 STATUS shows a PRI start when the read completes in the third cycle after the
 TUSER beat or later, and a READY slot when it completes in the cycle after
 ``irq_o`` first shows it or later. For this the model keeps the STATUS value
 from before each PRI start of the last three cycles. PRI_SEQ and the ACT
-registers change with STATUS, as the interface now states, but the model
-still lets a read in the same window return the value from before or after
-the start. The slot that a swap retires
-turns FREE two cycles after the TUSER beat when none of the PRIs it ran can
-still be in flight, which the model only knows when it has accepted none on
-that slot. A read that completes in the third cycle after the beat then shows
+registers change with STATUS, so a read of them is predicted from the same
+values kept from before each start and checked exactly. The slot that a swap
+retires turns FREE two cycles after the TUSER beat when none of the PRIs it
+ran can still be in flight, which the model only knows when it has accepted
+none on that slot. A read that completes in the third cycle after the beat then shows
 RETIRED and one in the fourth shows FREE. Otherwise the moment is not visible
 at the ports, and the model takes each STATUS read as the truth for that
 transition and for the end of a computation without ``irq_o``, so tests poll
@@ -257,12 +270,15 @@ up, a swap with old records in flight among them.
 Every output beat, register read and table response is scored by the class
 model, as in the other tests. A background process reads random registers
 and clears random interrupt bits during traffic, and ``irq_o`` is compared
-with the model in every cycle in which the model knows the timing of every
-enabled cause. It fails when the two differ for three cycles in a row.
-Shorter differences are counted and printed, because the model places
-SWAP_DONE in the cycle of the TUSER beat, which the engine sets a cycle
-later, and COMMIT_REFUSED in the cycle the refused access completes, which
-the engine sets a cycle earlier.
+exactly with the model in every cycle in which every enabled cause is one
+whose timing the model knows (DROP_INACTIVE, FRAMING, REFUSED_WRITE, WLAST,
+SWAP_DONE, and COMMIT_REFUSED while no computation runs). A difference of a
+single cycle fails the run. The test samples ``irq_o`` after the model has
+taken the cycle's port events, so that a refused commit is already in the
+bits the model holds for that cycle. Each refused copy of a commit is preceded
+by a W1C clear of COMMIT_REFUSED, so that the cycle in which the refusal sets
+it is compared whenever the bit is enabled. The log gives the count of
+enabled bits that rose in compared cycles, by cause.
 
 At the end of every group the output is drained and the test checks that
 the PRIs started since the last reset equal the accepted ones plus
