@@ -299,10 +299,11 @@ CNT_RECORDS counts a record once its whole frame of U·N_fft bins has left
 egress, up to U·(N_fft − N_rec) cycles after its last beat, so the check
 polls it. ``+SOAK_GROUPS`` sets the number of groups.
 
-The five runs took 4.6 to 6.2 million cycles and started 642 PRIs in all,
-of which 545 were accepted. ``make test-sim`` ran all five in 4 min 8 s with
-2 jobs on a machine shared with other jobs, and the longest, seed 5, took
-1 min 43 s alone.
+The five runs took 5.2 to 6.7 million cycles and started 658 PRIs in all,
+of which 560 were accepted. ``irq_o`` was compared in 0.7 to 2.6 million
+cycles of each run, and 16 COMMIT_REFUSED rises fell in compared cycles.
+``make test-sim`` ran all five in 4 min 30 s with 2 jobs, build included, on
+a machine shared with other jobs.
 
 Coverage
 --------
