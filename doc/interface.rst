@@ -264,16 +264,25 @@ R + 1 or later shows it READY.
 A table burst that ends in cycle w with a refused response or a WLAST out of
 step (its last W beat, or the beat that breaks the step) sets REFUSED_WRITE or
 WLAST and counts at edge w + 1, which is no later than the edge of its B
-handshake. A write of SH_NFFT, SH_U or SH_LU is refused when the shadow slot is
-not FREE in its first access cycle, and then sets REFUSED_WRITE and counts at
-the edge that completes the access.
+handshake. Every refused register access (the cases under Registers) is
+decided in its first access cycle and sets REFUSED_WRITE and counts at the
+edge that completes the access. A write of SH_NFFT, SH_U or SH_LU is thus
+refused when the shadow slot is not FREE in its first access cycle.
 
 A refused commit sets COMMIT_REFUSED and CAUSE at the edge before the one that
 completes its CMD access, so IRQ_STATUS and ``irq_o`` already show them in
-the cycle in which PREADY is high. CNT_RECORDS counts a record once its whole
-inverse frame of U·N_fft words has passed egress, which is up to
-U·(N_fft − N_rec) cycles after the record's last output beat without
-backpressure.
+the cycle in which PREADY is high. An accepted commit takes effect at the
+same edge: the set becomes pending and, for a waveform commit, the shadow
+slot turns COMPUTING. AWREADY can rise again in the cycle in which PREADY is
+high, so a table burst whose AW is taken then already sees the slot
+COMPUTING and is refused. The checks sample the slot states in one cycle of
+the access after the last B response, so a slot that turns FREE during the
+access (a RETIRED slot whose last record leaves) may be seen in either
+state.
+
+CNT_RECORDS counts a record once its whole inverse frame of U·N_fft words has
+passed egress, which is up to U·(N_fft − N_rec) cycles after the record's last
+output beat without backpressure.
 
 The slot that a swap retires is RETIRED from edge t + 1. It turns FREE at the
 edge after the first cycle that finds it RETIRED with no record in flight. If

@@ -227,15 +227,15 @@ Verification gaps
      - The moment CNT_RECORDS counts and a retired slot turns FREE while its
        records are in flight is not visible at the ports, so the model takes
        STATUS and the counter as read within the bounds the interface gives.
-       Whether the checks of a commit use the shadow slot state of the
-       access's first or last cycle is not stated, and the model assumes the
-       last. Nor is it stated whether an AW taken in the cycle in which a
-       COMMIT completes sees the slot before or after the commit. The engine
-       refuses such a burst as if the slot were already COMPUTING
-       (commit_mid_burst seeds 1 and 2), so the model decides a burst on the
-       shadow slot as it holds it at the W beat that ends the burst. Reads of
-       PRI_SEQ and the ACT registers, and the counts and interrupt bits of a
-       refused or WLAST burst, are checked exactly.
+       The interface leaves free whether a commit's checks see a slot that
+       turns FREE during the CMD access in its old or new state, and the
+       model takes the state of the access's last cycle, so a run that frees
+       the shadow slot during a commit could fail on a legal outcome. An AW
+       taken in the cycle in which a commit completes sees the slot as the
+       commit left it (commit_mid_burst seeds 1 and 2), and the model decides
+       a burst on the shadow slot as it holds it at the W beat that ends the
+       burst. Reads of PRI_SEQ and the ACT registers, and the counts and
+       interrupt bits of a refused or WLAST burst, are checked exactly.
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist, without delays and from X only, in 14 and 29
