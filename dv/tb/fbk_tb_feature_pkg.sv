@@ -2640,6 +2640,22 @@ package fbk_tb_feature_pkg;
       wait_cycles(16);
     endtask
 
+    // A PRI whose TLAST comes less than PRI_CYCLES after the one before is due PRI_CYCLES after that
+    // TLAST, and its bound runs from there
+    function longint due_cycle(int seq, int unsigned pri_cycles);
+      longint own;
+      longint due;
+      own = longint'(env.in_mon.tlast_cycle[seq]);
+      if (!env.in_mon.tlast_cycle.exists(seq - 1)) return own;
+      due = longint'(env.in_mon.tlast_cycle[seq-1]) + pri_cycles;
+      return (due > own) ? due : own;
+    endfunction
+
+    function longint latency_from_due(int seq, int unsigned pri_cycles);
+      if (!env.in_mon.tlast_cycle.exists(seq) || !env.out_mon.seq_last_cycle.exists(seq)) return -1;
+      return longint'(env.out_mon.seq_last_cycle[seq]) - due_cycle(seq, pri_cycles);
+    endfunction
+
     // Refused one cycle below the need, accepted at it
     task commit_at_need(fbk_cfg cfg, fbk_replica replica);
       bit          err;
@@ -2670,6 +2686,7 @@ package fbk_tb_feature_pkg;
       int          early[$];
       bit          mode_of[int];
       longint      lat;
+      longint      from_due;
       longint      worst[2];
       longint      reference[2];
       int unsigned land;
@@ -2735,16 +2752,18 @@ package fbk_tb_feature_pkg;
       wait_input_done();
       drain();
 
-      // Latency of every PRI, with its mode
+      // Latency of every PRI, with its mode, from its TLAST or from the time it was due
       worst = '{0, 0};
       reference = '{0, 0};
       foreach (mode_of[s]) begin
         lat = latency(s);
+        from_due = latency_from_due(s, cfg.pri_cycles);
         check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
               $sformatf("PRI %0d: every record out", s));
-        check(lat > 0 && lat <= cfg.pri_cycles, $sformatf("PRI %0d (%s): TLAST to last output beat %0d cycles, PRI_CYCLES %0d",
-                                                          s, mode_of[s] ? "real" : "complex", lat, cfg.pri_cycles));
-        if (lat > worst[mode_of[s]]) worst[mode_of[s]] = lat;
+        check(lat > 0 && from_due <= cfg.pri_cycles,
+              $sformatf("PRI %0d (%s): last output beat %0d cycles after TLAST, %0d after the time it was due, PRI_CYCLES %0d",
+                        s, mode_of[s] ? "real" : "complex", lat, from_due, cfg.pri_cycles));
+        if (from_due > worst[mode_of[s]]) worst[mode_of[s]] = from_due;
         if (s > seq0 && s < seq0 + num_pri) begin
           check(env.in_mon.tlast_cycle[s] - env.in_mon.tlast_cycle[s-1] == cfg.pri_cycles,
                 $sformatf("PRI %0d ends exactly PRI_CYCLES after the one before", s));
@@ -2752,10 +2771,12 @@ package fbk_tb_feature_pkg;
         end
       end
       foreach (hazard_seq[i])
-        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d (TLAST at cycle %0d) latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d latency %0d",
+        info($sformatf("mode_switch: complex record read %0d cycles before the real one lands, real PRI %0d (TLAST at cycle %0d) latency %0d (%0d above real PRIs PRI_CYCLES apart), complex PRI %0d (TLAST %0d cycles later) latency %0d from its TLAST, %0d from the time it was due",
                        early[i], hazard_seq[i], env.in_mon.tlast_cycle[hazard_seq[i]], latency(hazard_seq[i]),
-                       latency(hazard_seq[i]) - reference[1], hazard_seq[i] + 1, latency(hazard_seq[i] + 1)));
-      info($sformatf("mode_switch: %s point, worst latency %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
+                       latency(hazard_seq[i]) - reference[1], hazard_seq[i] + 1,
+                       env.in_mon.tlast_cycle[hazard_seq[i]+1] - env.in_mon.tlast_cycle[hazard_seq[i]],
+                       latency(hazard_seq[i] + 1), latency_from_due(hazard_seq[i] + 1, cfg.pri_cycles)));
+      info($sformatf("mode_switch: %s point, worst latency from the time each PRI was due %0d cycles in real mode, %0d in complex mode, PRI_CYCLES %0d",
                      point, worst[1], worst[0], cfg.pri_cycles));
       expect_no_overrun();
     endtask
