@@ -3018,6 +3018,146 @@ package fbk_tb_feature_pkg;
   endclass
 
 
+  // Mode and window drawn for every PRI by a register commit, at a mid size at or just inside the
+  // compute budget, with TLAST beats PRI_CYCLES apart or up to a few thousand cycles more. The first
+  // run of PRIs has 5% output backpressure and the second none. The specification bounds the latency
+  // only without backpressure, so the first run reports it and the second checks it.
+  class fbk_test_mode_mix extends fbk_test_mode_switch;
+    fbk_cfg      cfg;
+    int unsigned max_extra;
+    int unsigned switches;
+
+    function new(fbk_env env);
+      super.new(env);
+    endfunction
+
+    // Pending set with the given mode and window, for the next PRI start
+    task set_mode(bit real_mode, bit zmf);
+      bit err;
+      cfg.real_mode = real_mode;
+      cfg.zmf = zmf;
+      write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
+      command(CMD_REG_COMMIT, err);
+      check(!err, $sformatf("register commit to %s mode, %s accepted", real_mode ? "real" : "complex",
+                            zmf ? "ZMF" : "MF"));
+    endtask
+
+    // PRIs of random mode and window, then the output drained and every PRI checked
+    task run_mix(int unsigned num_pri, int unsigned bp_pct, bit last);
+      int unsigned spacing;
+      int unsigned seq;
+      int unsigned seq0;
+      int unsigned record_beats;
+      int unsigned over;
+      bit          mode_of[int];
+      bit          zmf_of[int];
+      longint      gap;
+      longint      lat;
+      longint      from_due;
+      longint      worst[2];
+      longint      least;
+
+      env.out_mon.bp_pct = bp_pct;
+      seq0 = env.in_mon.next_seq;
+      for (int unsigned k = 0; k < num_pri; k++) begin
+        mode_of[env.in_mon.next_seq] = cfg.real_mode;
+        zmf_of[env.in_mon.next_seq] = cfg.zmf;
+        spacing = cfg.pri_cycles + (($urandom_range(3) == 0) ? 0 : $urandom_range(max_extra));
+        next_pri(cfg, spacing, seq);
+        if (k + 1 < num_pri || !last) begin
+          set_mode($urandom_range(1), $urandom_range(1));
+          if (mode_of[seq] && !cfg.real_mode) switches++;
+        end
+      end
+      wait_input_done();
+      drain();
+
+      worst = '{0, 0};
+      least = -1;
+      over = 0;
+      foreach (mode_of[s]) begin
+        lat = latency(s);
+        from_due = latency_from_due(s, cfg.pri_cycles);
+        record_beats = zmf_of[s] ? cfg.upsample() * cfg.n_rec : cfg.upsample() * (cfg.n_rec - cfg.m);
+        check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * record_beats,
+              $sformatf("PRI %0d: every record out", s));
+        check(lat > 0, $sformatf("PRI %0d: output seen", s));
+        if (bp_pct == 0)
+          check(from_due <= cfg.pri_cycles,
+                $sformatf("PRI %0d (%s, %s): last output beat %0d cycles after TLAST, %0d after the time it was due, PRI_CYCLES %0d",
+                          s, mode_of[s] ? "real" : "complex", zmf_of[s] ? "ZMF" : "MF", lat, from_due,
+                          cfg.pri_cycles));
+        else if (from_due > cfg.pri_cycles)
+          info($sformatf("mode_mix: PRI %0d (%s, %s) under %0d%% backpressure ends %0d cycles after TLAST, %0d above PRI_CYCLES",
+                         s, mode_of[s] ? "real" : "complex", zmf_of[s] ? "ZMF" : "MF", bp_pct, lat,
+                         from_due - cfg.pri_cycles));
+        if (from_due > cfg.pri_cycles) over++;
+        if (from_due > worst[mode_of[s]]) worst[mode_of[s]] = from_due;
+        if (s > seq0) begin
+          gap = longint'(env.in_mon.tlast_cycle[s]) - longint'(env.in_mon.tlast_cycle[s-1]);
+          check(gap >= cfg.pri_cycles, $sformatf("PRI %0d ends %0d cycles after the one before", s, gap));
+          if (least < 0 || gap < least) least = gap;
+        end
+      end
+      info($sformatf("mode_mix: %0d PRIs under %0d%% backpressure, TLAST beats at least %0d cycles apart, worst latency %0d cycles in real mode, %0d in complex mode, %0d PRIs above PRI_CYCLES %0d",
+                     num_pri, bp_pct, least, worst[1], worst[0], over, cfg.pri_cycles));
+    endtask
+
+    task body();
+      fbk_replica  replica;
+      bit [7:0]    mask;
+      int unsigned order[NUM_CH];
+      int unsigned chans;
+      int unsigned num_pri;
+      int unsigned need;
+
+      if (!$value$plusargs("MIX_PRIS=%d", num_pri) || num_pri == 0) num_pri = 40;
+      default_gap_pct = 0;
+      env.out_mon.bp_pct = 0;
+
+      // Four to eight channels at random places
+      chans = $urandom_range(8, 4);
+      foreach (order[c]) order[c] = c;
+      order.shuffle();
+      mask = '0;
+      for (int unsigned i = 0; i < chans; i++) mask[order[i]] = 1'b1;
+
+      // Sizes legal in both windows, since the MF fill rule is the stricter one. The need of real mode
+      // is the larger, so every commit of either mode passes the budget.
+      cfg = new();
+      if (!cfg.randomize() with {
+            nfft_log2 inside {[9:10]};
+            u_log2 inside {[2:3]};
+            zmf == 0;
+            ch_mask == mask;
+            n_rec >= (32'd1 << nfft_log2) / 4;
+            m > 0;
+            l_u <= 400;
+          })
+        $fatal(1, "no legal mid-size configuration for mask %02h", mask);
+      cfg.real_mode = 1;
+      cfg.zmf = 1;
+      check(cfg.legal(), $sformatf("%s is legal", cfg.sprint()));
+      need = cfg.budget();
+      cfg.pri_cycles = need + (($urandom_range(1) == 0) ? 0 : $urandom_range(need / 200));
+      max_extra = $urandom_range(4096, 1024);
+      replica = chirp(cfg.l_u);
+      setup_wave(cfg, replica);
+      info($sformatf("mode_mix: %s, PRI_CYCLES %0d against a need of %0d (inverse %0d, forward %0d, latency %0d), up to %0d cycles more between TLAST beats",
+                     cfg.sprint(), cfg.pri_cycles, need, cfg.budget_inverse(), cfg.budget_forward(),
+                     cfg.budget_latency(), max_extra));
+      stim.randomize_mix(replica, cfg.n_rec);
+
+      switches = 0;
+      run_mix(num_pri, 5, 0);
+      run_mix(num_pri, 0, 1);
+      info($sformatf("mode_mix: %0d switches from real to complex mode", switches));
+      expect_no_overrun();
+      expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
+    endtask
+  endclass
+
+
   function automatic fbk_test create_feature_test(string name, fbk_env env);
     fbk_test_umf_sizes        umf_sizes;
     fbk_test_real_mode        real_mode;
@@ -3039,6 +3179,7 @@ package fbk_tb_feature_pkg;
     fbk_test_mode_switch      mode_switch;
     fbk_test_stall_headroom   stall_headroom;
     fbk_test_swap_window      swap_window;
+    fbk_test_mode_mix         mode_mix;
     case (name)
       "umf_sizes": begin umf_sizes = new(env); return umf_sizes; end
       "real_mode": begin real_mode = new(env); return real_mode; end
@@ -3060,6 +3201,7 @@ package fbk_tb_feature_pkg;
       "mode_switch": begin mode_switch = new(env); return mode_switch; end
       "stall_headroom": begin stall_headroom = new(env); return stall_headroom; end
       "swap_window": begin swap_window = new(env); return swap_window; end
+      "mode_mix": begin mode_mix = new(env); return mode_mix; end
       default: return null;
     endcase
   endfunction
