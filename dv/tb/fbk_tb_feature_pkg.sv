@@ -3020,8 +3020,9 @@ package fbk_tb_feature_pkg;
 
   // Mode and window drawn for every PRI by a register commit, at a mid size at or just inside the
   // compute budget, with TLAST beats PRI_CYCLES apart or up to a few thousand cycles more. The first
-  // run of PRIs has 5% output backpressure and the second none. The specification bounds the latency
-  // only without backpressure, so the first run reports it and the second checks it.
+  // run of PRIs has 5% output backpressure and the others none. The specification bounds the latency
+  // only without backpressure, so the first run reports it and the others check it. The third run also
+  // sends PRIs whose TLAST comes early, so that the records of two PRIs meet in the forward transform.
   class fbk_test_mode_mix extends fbk_test_mode_switch;
     fbk_cfg      cfg;
     int unsigned max_extra;
@@ -3042,9 +3043,18 @@ package fbk_tb_feature_pkg;
                             zmf ? "ZMF" : "MF"));
     endtask
 
-    // PRIs of random mode and window, then the output drained and every PRI checked
-    task run_mix(int unsigned num_pri, int unsigned bp_pct, bit last);
+    // PRIs of random mode and window, then the output drained and every PRI checked. An early PRI
+    // comes less than PRI_CYCLES after the one before, and the PRI after it comes at least PRI_CYCLES
+    // after the time it was due, so that its own bound does not depend on how a run of early PRIs counts.
+    task run_mix(int unsigned num_pri, int unsigned bp_pct, bit early, bit last);
       int unsigned spacing;
+      int unsigned prev_spacing;
+      bit          prev_early;
+      bit          early_next;
+      bit          early_of[int];
+      int unsigned num_early;
+      int unsigned num_pairs;
+      longint      worst_pair;
       int unsigned seq;
       int unsigned seq0;
       int unsigned record_beats;
@@ -3059,13 +3069,27 @@ package fbk_tb_feature_pkg;
 
       env.out_mon.bp_pct = bp_pct;
       seq0 = env.in_mon.next_seq;
+      prev_early = 0;
+      early_next = 0;
+      num_early = 0;
       for (int unsigned k = 0; k < num_pri; k++) begin
+        if (early_next) spacing = $urandom_range(cfg.pri_cycles - 1, cfg.n_rec + 64);
+        else if (prev_early) spacing = 2 * cfg.pri_cycles - prev_spacing;
+        else spacing = cfg.pri_cycles;
+        if (!early_next && $urandom_range(3) != 0) spacing += $urandom_range(max_extra);
+        prev_early = early_next;
+        prev_spacing = spacing;
+        early_of[env.in_mon.next_seq] = early_next;
         mode_of[env.in_mon.next_seq] = cfg.real_mode;
         zmf_of[env.in_mon.next_seq] = cfg.zmf;
-        spacing = cfg.pri_cycles + (($urandom_range(3) == 0) ? 0 : $urandom_range(max_extra));
+        if (early_next) num_early++;
         next_pri(cfg, spacing, seq);
+
+        // Set of the next PRI, complex after a real one for half the early PRIs
         if (k + 1 < num_pri || !last) begin
-          set_mode($urandom_range(1), $urandom_range(1));
+          early_next = early && !prev_early && k + 1 < num_pri && $urandom_range(1);
+          if (early_next && cfg.real_mode && $urandom_range(1)) set_mode(0, $urandom_range(1));
+          else set_mode($urandom_range(1), $urandom_range(1));
           if (mode_of[seq] && !cfg.real_mode) switches++;
         end
       end
@@ -3075,6 +3099,8 @@ package fbk_tb_feature_pkg;
       worst = '{0, 0};
       least = -1;
       over = 0;
+      num_pairs = 0;
+      worst_pair = 0;
       foreach (mode_of[s]) begin
         lat = latency(s);
         from_due = latency_from_due(s, cfg.pri_cycles);
@@ -3095,12 +3121,19 @@ package fbk_tb_feature_pkg;
         if (from_due > worst[mode_of[s]]) worst[mode_of[s]] = from_due;
         if (s > seq0) begin
           gap = longint'(env.in_mon.tlast_cycle[s]) - longint'(env.in_mon.tlast_cycle[s-1]);
-          check(gap >= cfg.pri_cycles, $sformatf("PRI %0d ends %0d cycles after the one before", s, gap));
+          check(early_of[s] || gap >= cfg.pri_cycles, $sformatf("PRI %0d ends %0d cycles after the one before", s, gap));
           if (least < 0 || gap < least) least = gap;
+          if (early_of[s] && mode_of[s-1] && !mode_of[s]) begin
+            num_pairs++;
+            if (latency(s - 1) > worst_pair) worst_pair = latency(s - 1);
+          end
         end
       end
-      info($sformatf("mode_mix: %0d PRIs under %0d%% backpressure, TLAST beats at least %0d cycles apart, worst latency %0d cycles in real mode, %0d in complex mode, %0d PRIs above PRI_CYCLES %0d",
-                     num_pri, bp_pct, least, worst[1], worst[0], over, cfg.pri_cycles));
+      if (num_early > 0)
+        info($sformatf("mode_mix: %0d early complex PRIs after a real one, worst latency of that real PRI %0d cycles",
+                       num_pairs, worst_pair));
+      info($sformatf("mode_mix: %0d PRIs under %0d%% backpressure, %0d of them early, TLAST beats at least %0d cycles apart, worst latency %0d cycles in real mode, %0d in complex mode, %0d PRIs above PRI_CYCLES %0d",
+                     num_pri, bp_pct, num_early, least, worst[1], worst[0], over, cfg.pri_cycles));
     endtask
 
     task body();
@@ -3149,8 +3182,9 @@ package fbk_tb_feature_pkg;
       stim.randomize_mix(replica, cfg.n_rec);
 
       switches = 0;
-      run_mix(num_pri, 5, 0);
-      run_mix(num_pri, 0, 1);
+      run_mix(num_pri, 5, 0, 0);
+      run_mix(num_pri, 0, 0, 0);
+      run_mix(num_pri, 0, 1, 1);
       info($sformatf("mode_mix: %0d switches from real to complex mode", switches));
       expect_no_overrun();
       expect_reg(REG_CNT_INACT, 0, "CNT_INACT");
