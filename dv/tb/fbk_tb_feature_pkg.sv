@@ -3053,6 +3053,8 @@ package fbk_tb_feature_pkg;
       bit          early_next;
       bit          early_of[int];
       int unsigned num_early;
+      int unsigned eligible;
+      int unsigned after_real;
       int unsigned num_pairs;
       longint      worst_pair;
       int unsigned seq;
@@ -3072,6 +3074,8 @@ package fbk_tb_feature_pkg;
       prev_early = 0;
       early_next = 0;
       num_early = 0;
+      eligible = 0;
+      after_real = 0;
       for (int unsigned k = 0; k < num_pri; k++) begin
         if (early_next) spacing = $urandom_range(cfg.pri_cycles - 1, cfg.n_rec + 64);
         else if (prev_early) spacing = 2 * cfg.pri_cycles - prev_spacing;
@@ -3085,10 +3089,11 @@ package fbk_tb_feature_pkg;
         if (early_next) num_early++;
         next_pri(cfg, spacing, seq);
 
-        // Set of the next PRI, complex after a real one for half the early PRIs
+        // Set of the next PRI. Early PRIs are placed by count, because drawn ones came out correlated
+        // with the drawn mode and rarely followed a real PRI.
         if (k + 1 < num_pri || !last) begin
-          early_next = early && !prev_early && k + 1 < num_pri && $urandom_range(1);
-          if (early_next && cfg.real_mode && $urandom_range(1)) set_mode(0, $urandom_range(1));
+          early_next = early && !prev_early && k + 1 < num_pri && (eligible++ % 2 == 0);
+          if (early_next && cfg.real_mode && (after_real++ % 2 == 0)) set_mode(0, $urandom_range(1));
           else set_mode($urandom_range(1), $urandom_range(1));
           if (mode_of[seq] && !cfg.real_mode) switches++;
         end
@@ -3143,8 +3148,20 @@ package fbk_tb_feature_pkg;
       int unsigned chans;
       int unsigned num_pri;
       int unsigned need;
+      int unsigned upsample;
+      int unsigned u_low;
+      int unsigned u_high;
 
       if (!$value$plusargs("MIX_PRIS=%d", num_pri) || num_pri == 0) num_pri = 40;
+
+      // With two channels or more a record is read at least U*N_fft cycles after the one before it,
+      // so the split pass can only pause for a complex record at U below 4
+      u_low = 2;
+      u_high = 3;
+      if ($value$plusargs("MIX_U=%d", upsample)) begin
+        u_low = $clog2(upsample);
+        u_high = u_low;
+      end
       default_gap_pct = 0;
       env.out_mon.bp_pct = 0;
 
@@ -3160,7 +3177,7 @@ package fbk_tb_feature_pkg;
       cfg = new();
       if (!cfg.randomize() with {
             nfft_log2 inside {[9:10]};
-            u_log2 inside {[2:3]};
+            u_log2 inside {[u_low:u_high]};
             zmf == 0;
             ch_mask == mask;
             n_rec >= (32'd1 << nfft_log2) / 4;
