@@ -9,9 +9,8 @@ failing. No item below is a data corruption, a lost record or a hang.
 Failing tests
 -------------
 
-mode_switch seed 3 fails its latency check, for the reason given under Mode
-switch in the budget below. Its other checks pass, including the comparison
-of every output beat, and no record drops.
+No run is listed in ``dv/tests/known_failures.txt``. mode_switch seeds 1 to
+3 and mode_mix seeds 1 and 2 passed in their last runs (``make test-sim``).
 
 Targets and limits
 ------------------
@@ -71,21 +70,28 @@ Targets and limits
        155,456 cycles (``make test``, wave_gap_latency).
    * - Mode switch in the budget
      - The latency side adds N_fft once for a switch from real to complex
-       mode, the wait of the split pass of a real record until the complex
-       record read after it has landed. When the complex record is read just
-       before the real one lands, the wait is about N_fft + 4,143 cycles.
-       This needs records of two PRIs in the forward transform at once,
-       which the latency side rules out while TLAST beats are at least
-       PRI_CYCLES apart. mode_switch seed 3 sets it up with one channel at
-       N_fft 1,024, U 2 and PRI_CYCLES 25,776, the smallest the budget
-       accepts, by a complex PRI whose TLAST comes 5,166 cycles after the
-       real PRI's. The real PRI then takes 29,880 cycles from TLAST to its
-       last output beat, 4,104 above PRI_CYCLES (``make test``,
-       mode_switch). Within the premise, switching the mode every PRI stays
-       within PRI_CYCLES at the mission's point (155,457 cycles) and at the
-       budget's edge (24,718 of 25,776), seeds 1 and 2. Adding the extra
-       4,143 cycles to the latency side would refuse the mission's point, so
-       the budget is left as it is.
+       mode. It pays for the pause of a real record's split pass while a
+       complex record read after it lands, at most N_fft + 12 cycles. Such a
+       pair needs records of two PRIs in the forward transform at once, which
+       the latency side rules out while TLAST beats are at least PRI_CYCLES
+       apart. A PRI whose TLAST comes earlier is bounded from the time it was
+       due. mode_switch seed 3 sets it up with one channel at N_fft 1,024, U 2
+       and PRI_CYCLES 25,776, the smallest the budget accepts. With the
+       complex record read 4,096 cycles before the real one lands (its TLAST
+       1,071 cycles after the real PRI's), the real PRI takes 25,752 cycles,
+       1,035 more than with PRIs PRI_CYCLES apart, and the complex PRI ends
+       26,729 cycles after its own TLAST and 2,024 after the time it was due
+       (``make test``, mode_switch). With two channels or more a record is
+       read at least U·N_fft cycles after the one before it, so we expect a
+       pass to pause only at U of 1 or 2. Under ``make coverage ONLY=...``,
+       mode_switch seed 3 hit the cover point of a paused pass (``c_paused``,
+       517 hits) and mode_mix seed 2 the one of a held pass (``c_held``, 2,054
+       hits). Under coverage that seed drew seven channels at N_fft 1,024 and
+       U 1, a different set from the one it draws in ``make test``. There the
+       worst real PRI before an early complex one took 46,549 cycles of
+       46,736, against 45,521 without early PRIs. mode_mix seed 1, at U 8, hit
+       neither. A pass paused mid-way with more than one channel has not been
+       run.
 
 Layout
 ------
