@@ -190,7 +190,24 @@ mode_switch         Real and complex mode in turn, by a register commit before
                     budget's need of a one-channel configuration where the
                     latency side binds. Seed 3 adds PRI pairs whose complex
                     record is read from 16 cycles after to 4,096 cycles
-                    before the real record lands
+                    before the real record lands, by a TLAST less than
+                    PRI_CYCLES after the real PRI's. Such a PRI is bounded
+                    from the time it was due, PRI_CYCLES after the TLAST
+                    before it, and every other PRI from its own TLAST
+mode_mix            Mode and window drawn for every PRI by a register commit,
+                    at 4 to 8 channels, N_fft 512 or 1,024 and U 4 or 8 (U 1 in
+                    seed 2), with PRI_CYCLES at the need or up to 0.5% above
+                    it. Three runs of 40 PRIs, under 5% output backpressure,
+                    without it, and without it with early PRIs. An early TLAST
+                    comes N_rec + 64 cycles or more, but less than PRI_CYCLES,
+                    after the one before, and the next TLAST at least
+                    PRI_CYCLES after the early PRI's due time. Every other
+                    TLAST comes PRI_CYCLES after the one before or up to a few
+                    thousand cycles more. No record drops, and every PRI
+                    without backpressure stays within PRI_CYCLES of its TLAST
+                    or of the time it was due. The specification bounds the
+                    latency only without backpressure, so under it the test
+                    reports the PRIs above PRI_CYCLES
 stall_headroom      TREADY held low for 100 to 40,000 cycles across input PRI
                     starts and ends, output record ends and waveform frames,
                     single ready cycles between short holds, and short random
