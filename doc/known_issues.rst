@@ -53,6 +53,13 @@ Targets and limits
      - At the mission's point the latency from TLAST to the last output beat
        is 155,457 cycles in real mode and 153,398 in complex mode against
        159,900 (``make test``, mission_latency), a margin of 2.8%.
+   * - Latency under backpressure
+     - The latency side bounds the latency without output backpressure
+       only (*Flameback-DPC specification*, Limits checked at COMMIT). Under
+       5% random backpressure a Verilator run of mode_mix seed 1 (eight
+       channels, N_fft 1,024, U 8, at the budget's need before its mode-switch
+       term became 4,096) had 17 of 40 PRIs end up to 739 cycles above
+       PRI_CYCLES, with no record dropped (``make coverage``).
    * - Waveform frame after a wait
      - A waveform frame that has waited 2·PRI_CYCLES starts at the next
        frame boundary and can delay the next PRI by up to U·N_fft cycles,

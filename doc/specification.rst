@@ -119,10 +119,13 @@ check passes when all three hold:
 
 The latency side bounds the time from a PRI's TLAST to the last output beat of
 its last record, without output backpressure, when consecutive TLAST beats are
-at least PRI_CYCLES apart. A PRI whose TLAST comes earlier is due PRI_CYCLES
-after the TLAST before it, and its bound runs from that time, as long as no
-record drops and no waveform frame starts between the two TLAST beats. It is
-built from these terms:
+at least PRI_CYCLES apart. A PRI whose TLAST comes earlier than PRI_CYCLES
+after the due time of the PRI before it (that PRI's TLAST, or its own due
+time if it came early too) is due at that point, and its bound runs from
+there, as long as no record drops and no waveform frame starts between the
+two TLAST beats. Under output backpressure the latency can exceed the bound,
+and the 5% reserve of the inverse side keeps records from being dropped. The
+bound is built from these terms:
 
 * ``I = U·N_fft``, the length of one frame at the inverse input,
 * ``F = (1 + r)·N_fft + 4240``, from TLAST to the first word of the PRI's
