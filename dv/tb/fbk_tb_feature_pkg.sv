@@ -2760,7 +2760,7 @@ package fbk_tb_feature_pkg;
         from_due = latency_from_due(s, cfg.pri_cycles);
         check(env.out_mon.seq_beats.exists(s) && env.out_mon.seq_beats[s] == cfg.num_ch() * cfg.out_bins(),
               $sformatf("PRI %0d: every record out", s));
-        check(lat > 0 && from_due <= cfg.pri_cycles,
+        check(lat > 0 && from_due <= longint'(cfg.pri_cycles),
               $sformatf("PRI %0d (%s): last output beat %0d cycles after TLAST, %0d after the time it was due, PRI_CYCLES %0d",
                         s, mode_of[s] ? "real" : "complex", lat, from_due, cfg.pri_cycles));
         if (from_due > worst[mode_of[s]]) worst[mode_of[s]] = from_due;
@@ -3114,11 +3114,11 @@ package fbk_tb_feature_pkg;
               $sformatf("PRI %0d: every record out", s));
         check(lat > 0, $sformatf("PRI %0d: output seen", s));
         if (bp_pct == 0)
-          check(from_due <= cfg.pri_cycles,
+          check(from_due <= longint'(cfg.pri_cycles),
                 $sformatf("PRI %0d (%s, %s): last output beat %0d cycles after TLAST, %0d after the time it was due, PRI_CYCLES %0d",
                           s, mode_of[s] ? "real" : "complex", zmf_of[s] ? "ZMF" : "MF", lat, from_due,
                           cfg.pri_cycles));
-        else if (from_due > cfg.pri_cycles)
+        else if (from_due > longint'(cfg.pri_cycles))
           info($sformatf("mode_mix: PRI %0d (%s, %s) under %0d%% backpressure ends %0d cycles after TLAST, %0d above PRI_CYCLES",
                          s, mode_of[s] ? "real" : "complex", zmf_of[s] ? "ZMF" : "MF", bp_pct, lat,
                          from_due - cfg.pri_cycles));
