@@ -28,16 +28,20 @@ Targets and limits
        accuracy target cannot be met for such records and is not scored for
        them (file_case noise_mf_u1). Every other accuracy case meets it.
    * - Synthesis timing before buffering
-     - ``make synth`` gives a worst setup slack of +36.9 ps by the synthesis
-       tool's estimate of the layout. Before buffering and sizing 910
-       endpoints still fail, the worst by 158.3 ps (−587.1 ps before this
-       round). The worst paths are the limb products of the forward
-       transform's twiddle multipliers, which synthesis builds as a chain of
-       about 17 full adders, the early rotation select of the inverse's SDF
-       stages (−151.9 ps) and, by unit synthesis, the egress path from
-       ``m_axis_tready_i`` to the FIFO count (−127.5 ps) and the scheduler's
-       PRI start to ``nxt_valid_q`` (−24.7 ps). Every unit meets setup in its
-       layout, so these close after buffering and sizing there. The one
+     - ``make synth`` gives a worst setup slack of +50.9 ps by the synthesis
+       tool's estimate of the layout. Before buffering and sizing 741
+       endpoints still fail, the worst by 176.1 ps. The worst paths are the
+       limb products of the squarers in the egress noise estimator
+       (−176.1 ps) and of the forward transform's twiddle multipliers
+       (−161.8 ps), which synthesis builds as chains of 15 to 18 full
+       adders, the sum of the noise accumulator (−155.2 ps), the low half
+       of buffer 0's sum in the forward statistics, from a pipeline control
+       register with a fan-out of 52 (−153.6 ps), and the early rotation
+       select of the inverse's SDF stages (−139.0 ps). Unit synthesis also
+       showed the egress path from ``m_axis_tready_i`` to the FIFO count
+       (−127.5 ps) and the scheduler's PRI start to ``nxt_valid_q``
+       (−24.7 ps), on earlier runs of those units. Every unit meets setup in
+       its layout, so these close after buffering and sizing there. The
        layout of the whole engine misses setup at WC (Full top, below).
    * - Unit outputs through logic
      - Some unit outputs still leave through a few gates rather than

@@ -110,9 +110,9 @@ engine misses setup in its one layout.
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 42 of 42 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
-| 533 MHz in ASAP7 | worst setup slack +36.9 ps by the synthesis estimate, −158.3 ps before buffering | `make synth` |
+| 533 MHz in ASAP7 | worst setup slack +50.9 ps by the synthesis estimate, −176.1 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine routes and misses setup at WC by 153.9 ps | `make pnr`, `make pnr-top` |
-| Area and macros | 327,198 um², 337,534 cells, 332 RAM macros | `make synth` |
+| Area and macros | 327,308 um², 338,516 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 29 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 14 min) | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
 
