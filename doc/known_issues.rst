@@ -146,8 +146,9 @@ equal to the RTL. The whole engine was laid out once and misses setup at WC
        from library flops (define ``FBK_SYNC_CELLS``) for synthesis and for
        the reference. Simulation, lint and ``make synth`` take the plain
        registers of the same wrapper. The two forms were proved equal by
-       hand for one and two stages, outside the flow. The unit layouts of
-       the README were made before this change, so their netlists hold the
+       hand for one and two stages, outside the flow. The layout of
+       ``fbk_fwd`` in the README holds the library flops. The other six unit
+       layouts were made before this change, so their netlists hold the
        plain registers, and their proofs were run again with ``make pnr-eq``
        on the reference of this tree.
 

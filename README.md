@@ -126,12 +126,14 @@ violation, and no negative setup, hold, recovery or removal slack at either
 corner. Slack is in ps, area is that of the standard cells and of the RAM
 macros in um², and time is synthesis plus layout in seconds, on a machine
 busy with other jobs. Every unit is laid out at full size, on the RTL of this
-tree. The layouts were made before the reset synchronizer wrapper got the
-library-cell form that the proofs use (see
-[tools/README.rst](tools/README.rst)), so their netlists hold the plain
-registers of the wrapper, and the proofs (`make pnr-eq`, the last step of
-`make pnr-unit`) were run again on them with the reference of this tree.
-`fbk_wave` met on its second attempt, with a larger setup repair margin.
+tree. `fbk_fwd` was laid out again after the change to its split pause,
+statistics and spectrum buffers, and its netlist holds the library-cell form
+of the reset synchronizer wrapper that the proofs use (see
+[tools/README.rst](tools/README.rst)). The other six layouts were made before
+the wrapper got that form, so their netlists hold the plain registers of the
+wrapper, and their proofs (`make pnr-eq`, the last step of `make pnr-unit`)
+were run again with the reference of this tree. `fbk_wave` met on its second
+attempt, with a larger setup repair margin.
 
 | Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -140,7 +142,7 @@ registers of the wrapper, and the proofs (`make pnr-eq`, the last step of
 | `fbk_egress` | 129.3 / 50.5 | 446.6 / 7.4 | 1,263.5 / 68.9 | 1,301.2 / 41.0 | 17,681 | 2 | 2,413 + 562 | 19,611 of 19,611, 0 | 20 + 353 | proved, 48 s | pass | `make pnr-unit UNIT=fbk_egress` |
 | `fbk_wave` | 22.3 / 49.3 | 474.6 / 8.7 | 585.5 / 126.3 | 1,233.6 / 57.2 | 45,206 | 196 | 5,255 + 114,670 | 54,226 of 54,226, 0 | 38 + 1,217 | proved, 46 s | pass | `make pnr-unit UNIT=fbk_wave` |
 | `fbk_specmul` | 134.7 / 56.0 | 540.2 / 28.3 | 1,271.8 / 56.0 | 1,305.5 / 34.7 | 34,937 | 0 | 4,623 | 38,958 of 38,958, 0 | 43 + 607 | proved, 53 s | pass | `make pnr-unit UNIT=fbk_specmul` |
-| `fbk_fwd` | 142.1 / 39.7 | 787.1 / 14.4 | 450.6 / 130.8 | 1,130.2 / 58.1 | 138,735 | 47 | 19,174 + 33,421 | 151,844 of 151,844, 0 | 142 + 1,372 | proved, 360 s | pass | `make pnr-unit UNIT=fbk_fwd` |
+| `fbk_fwd` | 95.9 / 43.2 | 749.4 / 17.5 | 924.1 / 124.9 | 1,153.1 / 54.3 | 135,774 | 47 | 19,055 + 33,421 | 148,881 of 148,881, 0 | 55 + 1,261 | proved, 475 s | pass | `make pnr-unit UNIT=fbk_fwd` |
 | `fbk_inv` | 266.5 / 63.9 | 899.8 / 17.5 | 686.8 / 216.7 | 1,198.4 / 98.3 | 138,394 | 55 | 18,300 + 46,365 | 152,661 of 152,661, 0 | 127 + 1,452 | proved, 258 s | pass | `make pnr-unit UNIT=fbk_inv` |
 
 `fbk_top` as a whole was laid out once (`make pnr-top`, synthesis and
