@@ -62,6 +62,11 @@ ifeq ($(DESIGN_NAME),fbk_top)
   export PLACE_DENSITY     = 0.55
   export MACRO_PLACE_HALO  = 12 12
   export GLOBAL_ROUTE_ARGS = -congestion_iterations 50 -congestion_report_iter_step 5 -verbose
+  # In the first layout the clock tree's latency after global route was
+  # estimated about 170 ps later at WC than the routed tree gave, so input
+  # paths padded for hold at BC lost 176 ps of setup after the last repair.
+  # The margin keeps that much setup slack on the estimate.
+  export SETUP_SLACK_MARGIN = 200
 endif
 
 # Summary of the finished layout for the report reader
