@@ -97,8 +97,8 @@ Layout
 Every unit was laid out on the RTL of this tree, the two transforms at full
 size, with the results in the README (``make pnr-unit``). All seven meet
 every layout target at both corners, and all routed netlists are proved
-equal to the RTL. The whole engine was laid out once and misses setup at WC
-(Full top, below).
+equal to the RTL. The whole engine was laid out twice and meets the
+targets in neither layout (Full top, below).
 
 .. list-table::
    :header-rows: 1
@@ -117,22 +117,46 @@ equal to the RTL. The whole engine was laid out once and misses setup at WC
      - The first full-size layout of ``fbk_inv`` ended with 57 router
        violations at the pin edge of one register file. The flow now moves
        every macro so that its pin edge lies midway between two routing
-       tracks (``syn/macro_snap.tcl``), and every layout since routed clean.
-       Why the first position failed is not understood, so the rule may not
-       hold for the whole engine.
+       tracks (``syn/macro_snap.tcl``), and every unit layout since routed
+       clean. The rule did not hold in the second layout of the whole
+       engine, whose router left 678 violations, nearly all on M4, at the
+       pin edges of three ``fakeregfile_128x64`` macros (two of the
+       inverse's header RAM, one of the egress FIFO) and one fold RAM of
+       the waveform unit. Why these positions fail is not understood.
    * - Full top
-     - ``fbk_top`` was laid out whole once, on the RTL of this tree (``make
-       pnr-top``, run as its synthesis and layout steps): 395,780 cells and
-       332 macros on a die of 1.11 mm², synthesis 231 s and layout 1,738 s.
-       All 445,153 nets routed with no router DRC violation, hold, recovery
-       and removal meet at both corners and setup meets at BC, but setup
-       misses at WC by 153.9 ps (total −24.9 ns). The worst path runs from
-       the reset stage of ``fbk_fwd`` into a control register of its split
-       pass through about 48 hold buffers, which the hold repair at BC put
-       on paths between distant ends of the engine's clock tree. This is
-       the first and only attempt, so no flow setting or RTL change has
-       been tried on it, and its routed netlist was not put through the
-       equivalence proof.
+     - ``fbk_top`` has been laid out whole twice (``make pnr-top``, run as
+       its synthesis, layout and report steps), and neither layout meets
+       the targets. Neither routed netlist was put through the equivalence
+       proof.
+
+       The first layout, on the RTL before the last change to the forward
+       transform, had 395,780 cells and 332 macros on a die of 1.11 mm²
+       (synthesis 231 s, layout 1,738 s on 4 cores). All 445,153 nets
+       routed with no router DRC violation. Hold, recovery and removal meet
+       at both corners and setup meets at BC, but setup misses at WC by
+       153.9 ps (total −24.9 ns). The worst path runs from the input
+       ``s_axis_tdata_i[38]`` through 48 hold buffers and three gates into
+       ``u_ingress.beat_re_mag_q[1][7]``. Every input is timed from the
+       ideal clock with a 50 ps minimum delay, while the clock reaches the
+       flops about 450 ps after the port at BC, so the hold repair at BC
+       pads every input path. It did so against the clock latency that it
+       estimated after global route, which was about 170 ps later at WC
+       than the routed tree gave, and the input paths lost that much setup
+       when the routed parasitics came in (+22.1 ps worst setup slack after
+       global route).
+
+       The second layout, on the RTL of this tree, keeps a setup repair
+       margin of 200 ps (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``).
+       Synthesis took 281 s and layout 1,956 s on 6 cores. By the estimate
+       after global route, hold meets at BC (+3.0 ps) and setup misses at
+       WC only on ``s_axis_tready_o``, by 17.5 ps. That output comes from
+       the reset stage of ``fbk_ingress`` through ten buffers and
+       inverters and no logic, and the stage's clock arrives 837 ps after
+       the port, which leaves it 476 ps of the 1,313 ps output budget. The
+       router then left 678 DRC violations at the pin edges of four macros
+       (Macro placement rule, above), and the parasitic extraction of the
+       final report refused the layout (195 faults), so there is no routed
+       timing of this run.
    * - Layout checks
      - Only the router's own DRC is run. No KLayout DRC, no LVS and no
        antenna check beyond the router's have been run on the merged GDS.

@@ -90,7 +90,7 @@ All figures come from the targets named beside them, run on this tree with
 the simulator at 533 MHz clock cycles. The synthesis figures are the
 synthesis tool's own estimate of the layout at the slow ASAP7 corner. The
 routed figures are per unit, in the table after this one, because the whole
-engine misses setup in its one layout.
+engine meets in neither of its two layouts.
 
 | Target (requirements) | Measured | Where |
 | --- | --- | --- |
@@ -111,7 +111,7 @@ engine misses setup in its one layout.
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
 | 533 MHz in ASAP7 | worst setup slack +50.9 ps by the synthesis estimate, −176.1 ps before buffering | `make synth` |
-| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine routes and misses setup at WC by 153.9 ps | `make pnr`, `make pnr-top` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine misses setup at WC by 153.9 ps in its first layout, and its second leaves 678 router DRC violations | `make pnr`, `make pnr-top` |
 | Area and macros | 327,308 um², 338,516 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 29 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 14 min) | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
@@ -145,12 +145,17 @@ attempt, with a larger setup repair margin.
 | `fbk_fwd` | 95.9 / 43.2 | 749.4 / 17.5 | 924.1 / 124.9 | 1,153.1 / 54.3 | 135,774 | 47 | 19,055 + 33,421 | 148,881 of 148,881, 0 | 55 + 1,261 | proved, 475 s | pass | `make pnr-unit UNIT=fbk_fwd` |
 | `fbk_inv` | 266.5 / 63.9 | 899.8 / 17.5 | 686.8 / 216.7 | 1,198.4 / 98.3 | 138,394 | 55 | 18,300 + 46,365 | 152,661 of 152,661, 0 | 127 + 1,452 | proved, 258 s | pass | `make pnr-unit UNIT=fbk_inv` |
 
-`fbk_top` as a whole was laid out once (`make pnr-top`, synthesis and
-layout steps): all 445,153 nets routed with no DRC violation, hold, recovery
-and removal met at both corners, but setup misses at WC by 153.9 ps on
-paths that the hold repair filled with buffers (see
-[doc/known_issues.rst](doc/known_issues.rst)). Its routed netlist was not
-proved.
+`fbk_top` as a whole was laid out twice (`make pnr-top`, synthesis, layout
+and report steps), and neither layout meets the targets. The first, on the
+RTL before the last change to the forward transform, routed all 445,153
+nets with no DRC violation and met hold, recovery and removal at both
+corners, but missed setup at WC by 153.9 ps on input paths that the hold
+repair had filled with buffers. The second, on this tree and with a setup
+repair margin of 200 ps, met hold and missed setup only on `s_axis_tready_o`
+(by 17.5 ps) by the estimate after global route, but the router left 678
+DRC violations at the pin edges of four macros, so it has no routed timing.
+Neither routed netlist was proved. [doc/known_issues.rst](doc/known_issues.rst)
+gives the details.
 
 The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
