@@ -149,8 +149,8 @@ attempt, with a larger setup repair margin.
 and report steps), and neither layout meets the targets. The first, on the
 RTL before the last change to the forward transform, routed all 445,153
 nets with no DRC violation and met hold, recovery and removal at both
-corners, but missed setup at WC by 153.9 ps on input paths that the hold
-repair had filled with buffers. The second, on this tree and with a setup
+corners, but missed setup at WC by 153.9 ps, the worst on an input path that
+the hold repair had filled with buffers. The second, on this tree and with a setup
 repair margin of 200 ps, met hold and missed setup only on `s_axis_tready_o`
 (by 17.5 ps) by the estimate after global route, but the router left 678
 DRC violations at the pin edges of four macros, so it has no routed timing.
