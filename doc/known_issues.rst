@@ -27,21 +27,23 @@ Targets and limits
        accuracy target cannot be met for such records and is not scored for
        them (file_case noise_mf_u1). Every other accuracy case meets it.
    * - Synthesis timing before buffering
-     - ``make synth`` gives a worst setup slack of +50.9 ps by the synthesis
-       tool's estimate of the layout. Before buffering and sizing 741
-       endpoints still fail, the worst by 176.1 ps. The worst paths are the
-       limb products of the squarers in the egress noise estimator
-       (−176.1 ps) and of the forward transform's twiddle multipliers
-       (−161.8 ps), which synthesis builds as chains of 15 to 18 full
-       adders, the sum of the noise accumulator (−155.2 ps), the low half
-       of buffer 0's sum in the forward statistics, from a pipeline control
-       register with a fan-out of 52 (−153.6 ps), and the early rotation
-       select of the inverse's SDF stages (−139.0 ps). Unit synthesis also
-       showed the egress path from ``m_axis_tready_i`` to the FIFO count
-       (−127.5 ps) and the scheduler's PRI start to ``nxt_valid_q``
-       (−24.7 ps), on earlier runs of those units. Every unit meets setup in
-       its layout, so these close after buffering and sizing there. The
-       layout of the whole engine misses setup at WC (Full top, below).
+     - ``make synth`` on the RTL of this tree gives a worst setup slack of
+       −7.6 ps by the synthesis tool's estimate of the layout, on a path
+       inside the waveform unit (``u_prepass.im_q`` to
+       ``u_postpass.round_im_q``), which meets in that unit's layout. Before
+       buffering and sizing 628 endpoints fail, the worst by 146.3 ps. The
+       worst paths are the limb products of the forward transform's twiddle
+       multipliers (−146.3 ps) and of the multiplier's complex product
+       (−120.7 ps), which synthesis builds as chains of 16 to 19 full
+       adders. The results vary between runs of nearly the same RTL: a run
+       before the last change to the commit check gave +50.9 ps by the
+       estimate and −176.1 ps before buffering, led by the egress noise
+       squarers, the noise accumulator and the forward statistics. Unit
+       synthesis also showed the egress path from ``m_axis_tready_i`` to the
+       FIFO count (−127.5 ps) and the scheduler's PRI start to
+       ``nxt_valid_q`` (−24.7 ps), on earlier runs of those units. Every unit
+       meets setup in its layout, so these close after buffering and sizing
+       there. The layout of the whole engine misses (Full top, below).
    * - Unit outputs through logic
      - Some unit outputs still leave through a few gates rather than
        straight from a flop, because registering them would change a
@@ -80,29 +82,23 @@ Targets and limits
        the gap and PRIs PRI_CYCLES apart the latency stays at or below
        155,456 cycles (``make test``, wave_gap_latency).
    * - Mode switch in the budget
-     - The latency side adds N_fft once for a switch from real to complex
-       mode. It pays for the pause of a real record's split pass while a
-       complex record read after it lands, at most N_fft + 12 cycles. Such a
-       pair needs records of two PRIs in the forward transform at once, which
-       the latency side rules out while TLAST beats are at least PRI_CYCLES
-       apart. A PRI whose TLAST comes earlier is bounded from the time it was
-       due. mode_switch seed 3 sets it up with one channel at N_fft 1,024, U 2
-       and PRI_CYCLES 25,776, the smallest the budget accepts. With the
-       complex record read 4,096 cycles before the real one lands (its TLAST
-       1,071 cycles after the real PRI's), the real PRI takes 25,752 cycles,
-       1,035 more than with PRIs PRI_CYCLES apart, and the complex PRI ends
-       26,729 cycles after its own TLAST and 2,024 after the time it was due
-       (``make test``, mode_switch). With two channels or more a record is
-       read at least U·N_fft cycles after the one before it, so we expect a
-       pass to pause only at U of 1 or 2. Under ``make coverage ONLY=...``,
-       mode_switch seed 3 hit the cover point of a paused pass (``c_paused``,
-       517 hits) and mode_mix seed 2 the one of a held pass (``c_held``, 2,054
-       hits). Under coverage that seed drew seven channels at N_fft 1,024 and
-       U 1, a different set from the one it draws in ``make test``. There the
-       worst real PRI before an early complex one took 46,549 cycles of
-       46,736, against 45,521 without early PRIs. mode_mix seed 1, at U 8, hit
-       neither. A pass paused mid-way with more than one channel has not been
-       run.
+     - The latency side adds 4,096 cycles for the pause of a real record's
+       split pass while a complex record read after it lands, which takes at
+       most that record's N_fft + 12. mode_switch seed 3 reads the complex
+       record of one-channel PRI pairs (N_fft 1,024, U 2, PRI_CYCLES 28,848
+       at the budget's need) from 16 cycles after to 4,096 cycles before the
+       real record lands, which needs TLAST beats closer than PRI_CYCLES.
+       Only the last pair pauses the split, and its real PRI takes 25,752
+       cycles, 1,035 more than with PRIs PRI_CYCLES apart (``make test``,
+       mode_switch). That run is the only top-level one that pauses a pass
+       mid-way (``c_paused`` under ``make coverage``). With two channels or
+       more a record is read at least U·N_fft cycles after the one before
+       it, so a pass can pause only at U of 1 or 2, and mode_mix seed 2
+       (U 1) held passes before their start under ``make coverage`` but
+       paused none. No
+       top-level run changes the mode and N_fft together at the budget's
+       edge. tb_fwd measures the pause for a 256-point real record and a
+       4,096-point complex one.
 
 Layout
 ------
@@ -158,7 +154,8 @@ targets in neither layout (Full top, below).
        when the routed parasitics came in (+22.1 ps worst setup slack after
        global route).
 
-       The second layout, on the RTL of this tree, keeps a setup repair
+       The second layout, on the RTL before the last change to the commit
+       check (the scheduler only), keeps a setup repair
        margin of 200 ps (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``).
        Synthesis took 281 s and layout 1,956 s on 6 cores. By the estimate
        after global route, hold meets at BC (+3.0 ps) and setup misses at
@@ -183,9 +180,10 @@ targets in neither layout (Full top, below).
        from library flops (define ``FBK_SYNC_CELLS``) for synthesis and for
        the reference. Simulation, lint and ``make synth`` take the plain
        registers of the same wrapper. The two forms were proved equal by
-       hand for one and two stages, outside the flow. The layout of
-       ``fbk_fwd`` in the README holds the library flops. The other six unit
-       layouts were made before this change, so their netlists hold the
+       hand for one and two stages, outside the flow. The layouts of
+       ``fbk_fwd`` and ``fbk_sched`` in the README hold the library flops.
+       The other five unit layouts were made before this change, so their
+       netlists hold the
        plain registers, and their proofs were run again with ``make pnr-eq``
        on the reference of this tree.
 

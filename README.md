@@ -102,17 +102,17 @@ engine meets in neither of its two layouts.
 | Eight channels, N_fft 2,048, U 8, 300 us PRI: finish within one PRI | 155,457 cycles (real), 153,398 (complex), of 159,900 | `make test`, mission_latency |
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
 | Finish within one PRI with waveform commits late in the gap and at three other points | 155,456 cycles worst, of 159,900 | `make test`, wave_gap_latency |
-| Mode switched every PRI at the mission's point and at the budget's edge | 155,457 of 159,900 and 24,718 of 25,776 cycles | `make test`, mode_switch seeds 1 and 2 |
+| Mode switched every PRI at the mission's point and at the budget's edge | 155,457 of 159,900 and 24,718 of 28,848 cycles | `make test`, mode_switch seeds 1 and 2 |
 | Waveform frame started after a wait of 2·PRI_CYCLES, 16 PRIs after it | none dropped, first PRI 161,512 cycles (over PRI_CYCLES, see the known issues), the rest within it | `make test`, wave_after_wait |
-| Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.988 of it), and refused one cycle below its need | `make test`, budget_latency |
+| Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.957 of it), and refused one cycle below its need | `make test`, budget_latency |
 | Output backpressure held across PRI boundaries | every beat checked, every PRI out whole or counted in CNT_OVERRUN, seeds 1 and 2 | `make test`, stall_headroom |
 | Constrained-random soak of every feature | 5 seeds, 647 PRIs started, 532 accepted, 2,743 records, 52 swaps, 22 aborts, 8 resets in traffic; every beat, register read and counter checked, every accepted PRI out and every other one counted | `make test`, random_soak |
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 42 of 42 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
-| 533 MHz in ASAP7 | worst setup slack +50.9 ps by the synthesis estimate, −176.1 ps before buffering | `make synth` |
+| 533 MHz in ASAP7 | worst setup slack −7.6 ps by the synthesis estimate (a waveform unit path that meets in the unit's layout), −146.3 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine misses setup at WC by 153.9 ps in its first layout, and its second leaves 678 router DRC violations | `make pnr`, `make pnr-top` |
-| Area and macros | 327,308 um², 338,516 cells, 332 RAM macros | `make synth` |
+| Area and macros | 327,332 um², 339,058 cells, 332 RAM macros | `make synth` |
 | Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 36 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 17 min), on the netlist of this tree | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
 
@@ -127,9 +127,10 @@ corner. Slack is in ps, area is that of the standard cells and of the RAM
 macros in um², and time is synthesis plus layout in seconds, on a machine
 busy with other jobs. Every unit is laid out at full size, on the RTL of this
 tree. `fbk_fwd` was laid out again after the change to its split pause,
-statistics and spectrum buffers, and its netlist holds the library-cell form
-of the reset synchronizer wrapper that the proofs use (see
-[tools/README.rst](tools/README.rst)). The other six layouts were made before
+statistics and spectrum buffers, and `fbk_sched` after the change to its
+commit check. Their netlists hold the library-cell form of the reset
+synchronizer wrapper that the proofs use (see
+[tools/README.rst](tools/README.rst)). The other five layouts were made before
 the wrapper got that form, so their netlists hold the plain registers of the
 wrapper, and their proofs (`make pnr-eq`, the last step of `make pnr-unit`)
 were run again with the reference of this tree. `fbk_wave` met on its second
@@ -137,7 +138,7 @@ attempt, with a larger setup repair margin.
 
 | Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbk_sched` | 452.6 / 27.1 | 930.6 / 19.8 | 1,299.3 / 31.2 | 1,318.5 / 22.4 | 10,947 | 0 | 1,660 | 11,529 of 11,529, 0 | 20 + 248 | proved, 112 s | pass | `make pnr-unit UNIT=fbk_sched` |
+| `fbk_sched` | 396.3 / 29.6 | 892.7 / 20.6 | 1,285.5 / 43.7 | 1,312.8 / 27.7 | 10,938 | 0 | 1,653 | 11,511 of 11,511, 0 | 7 + 120 | proved, 10 s | pass | `make pnr-unit UNIT=fbk_sched` |
 | `fbk_ingress` | 31.6 / 57.1 | 441.7 / 9.6 | 936.3 / 116.8 | 1,153.4 / 54.8 | 29,726 | 32 | 3,702 + 89,376 | 38,351 of 38,351, 0 | 12 + 1,157 | proved, 25 s | pass | `make pnr-unit UNIT=fbk_ingress` |
 | `fbk_egress` | 129.3 / 50.5 | 446.6 / 7.4 | 1,263.5 / 68.9 | 1,301.2 / 41.0 | 17,681 | 2 | 2,413 + 562 | 19,611 of 19,611, 0 | 20 + 353 | proved, 48 s | pass | `make pnr-unit UNIT=fbk_egress` |
 | `fbk_wave` | 22.3 / 49.3 | 474.6 / 8.7 | 585.5 / 126.3 | 1,233.6 / 57.2 | 45,206 | 196 | 5,255 + 114,670 | 54,226 of 54,226, 0 | 38 + 1,217 | proved, 46 s | pass | `make pnr-unit UNIT=fbk_wave` |
@@ -150,8 +151,8 @@ and report steps), and neither layout meets the targets. The first, on the
 RTL before the last change to the forward transform, routed all 445,153
 nets with no DRC violation and met hold, recovery and removal at both
 corners, but missed setup at WC by 153.9 ps, the worst on an input path that
-the hold repair had filled with buffers. The second, on this tree and with a setup
-repair margin of 200 ps, met hold and missed setup only on `s_axis_tready_o`
+the hold repair had filled with buffers. The second, on the RTL before the
+last change to the commit check and with a setup repair margin of 200 ps, met hold and missed setup only on `s_axis_tready_o`
 (by 17.5 ps) by the estimate after global route, but the router left 678
 DRC violations at the pin edges of four macros, so it has no routed timing.
 Neither routed netlist was proved. [doc/known_issues.rst](doc/known_issues.rst)
