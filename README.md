@@ -35,6 +35,12 @@ lost record or a hang.
 - Radix-2² single-path delay feedback transforms, 256 to 4,096 points forward
   (full growth, 29-bit words) and 256 to 16,384 points inverse (28-bit words,
   per-stage conditional scaling from record statistics).
+- Real-input mode for a single ADC: two real samples per beat, converted by
+  the tutorial's bijective split (h0 = 1, hN = −1) after the forward
+  transform. A register commit switches between real and complex mode at any
+  PRI start.
+- A compute-budget check at every commit that refuses a configuration whose
+  PRIs cannot finish within PRI_CYCLES.
 - Two waveform slots loaded through an AXI4 write port, with the replica
   spectrum computed in the inverse transform's idle time, a correctly rounded
   reciprocal square root for the normalization, and swaps at PRI boundaries.
