@@ -109,10 +109,11 @@ engine meets in neither of its two layouts.
 | No record dropped over 64 PRIs under 5% backpressure | none dropped, 512 records | `make test`, mission_latency seed 2 |
 | Finish within one PRI with waveform commits late in the gap and at three other points | 155,456 cycles worst, of 159,900 | `make test`, wave_gap_latency |
 | Mode switched every PRI at the mission's point and at the budget's edge | 155,457 of 159,900 and 24,718 of 28,848 cycles | `make test`, mode_switch seeds 1 and 2 |
+| Mode drawn at random for every PRI, several channels near the budget | 120 PRIs per seed, none over PRI_CYCLES without backpressure (13 of them early), none dropped | `make test`, mode_mix seeds 1 and 2 |
 | Waveform frame started after a wait of 2·PRI_CYCLES, 16 PRIs after it | none dropped, first PRI 161,512 cycles (over PRI_CYCLES, see the known issues), the rest within it | `make test`, wave_after_wait |
 | Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.957 of it), and refused one cycle below its need | `make test`, budget_latency |
 | Output backpressure held across PRI boundaries | every beat checked, every PRI out whole or counted in CNT_OVERRUN, seeds 1 and 2 | `make test`, stall_headroom |
-| Constrained-random soak of every feature | 5 seeds, 647 PRIs started, 532 accepted, 2,743 records, 52 swaps, 22 aborts, 8 resets in traffic; every beat, register read and counter checked, every accepted PRI out and every other one counted | `make test`, random_soak |
+| Constrained-random soak of every feature | 5 seeds, 661 PRIs started, 537 accepted, 2,698 records, 56 swaps, 21 aborts, 8 resets in traffic; every beat, register read and counter checked, `irq_o` compared with the model exactly in 9.9 million cycles, every accepted PRI out and every other one counted | `make test`, random_soak |
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 42 of 42 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
