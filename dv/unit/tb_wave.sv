@@ -167,8 +167,11 @@ module tb;
   endtask
 
   // Scheduler stand-in for slot 0
+  logic free_slot = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) slot_state[0] <= SLOT_FREE;
+    else if (free_slot) slot_state[0] <= SLOT_FREE;
     else if (wc_start) slot_state[0] <= SLOT_COMPUTING;
     else if (wc_done) slot_state[0] <= (wc_result == CAUSE_NONE) ? SLOT_READY : SLOT_FREE;
   end
@@ -271,9 +274,9 @@ module tb;
     end
     // Free the slot again, as the scheduler would after an ABORT or a retire
     @(negedge clk);
-    force slot_state[0] = SLOT_FREE;
+    free_slot = 1'b1;
     @(negedge clk);
-    release slot_state[0];
+    free_slot = 1'b0;
     repeat (3) @(negedge clk);
   endtask
 
