@@ -201,7 +201,7 @@ Verification gaps
        long runs shortened as ``dv/coverage/overrides.txt`` lists and the
        float-model scoring left to ``make test`` (*Flameback-DPC
        verification*, Coverage). It measured 94.7% of RTL lines and 99.7% of
-       branches, with all 42 cover points of the plan hit. ``c_round_up`` in the reciprocal square
+       branches, with all 43 cover points of the plan hit. ``c_round_up`` in the reciprocal square
        root was shown unreachable by a written reduction and an exhaustive
        run of the design (``make rsqrt-sweep``), not by a formal cover job,
        and left the plan. The sweep runs outside CI, so a change to the

@@ -394,15 +394,16 @@ at 1 ps both fell at time zero, some random starts showed no reset edge and
 the synchronizer began released. The test now starts 2 ps in. Both are shown
 by stand-alone cases in ``dv/coverage/cases`` (``make coverage-cases``).
 
-The feature tests and unit testbenches alone hit 31 of the 41 cover points.
+When the plan had 41 cover points, the feature tests and unit testbenches
+alone hit 31 of them.
 The five tests abort_race, noise_race, port_edges, count_both and zmf_stall
 were added for the ABORT race, the noise capture race, an access right after
 reset, a W1C clear racing an event, a partial strobe, a PRI start racing a
 record's end and a gain read after a stall. The run of smallest frames in
 ``tb_inv`` fills the frame-header FIFO past half.
 
-``make coverage`` measured 94.7% of RTL lines (536 of 566 points) and 99.7%
-of branches (865 of 868), with all 42 cover points of the plan hit, so the
+``make coverage`` measured 94.7% of RTL lines (535 of 565 points) and 99.7%
+of branches (871 of 874), with all 43 cover points of the plan hit, so the
 target passes. The lowest file is the reciprocal square root, with 48 of its 73
 line points, which this run did not look into further.
 
