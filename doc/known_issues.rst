@@ -279,7 +279,7 @@ Verification gaps
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
        the synthesized netlist of this tree, without delays and from X only.
-       Both pass, in 17 and 36 minutes on a machine busy with other jobs.
+       Both pass, in 13 and 33 minutes on a machine busy with other jobs.
        Real mode, UMF, ZMF, resets in traffic and the file cases have not
        been run on a netlist, and no routed netlist and no SDF timing has
        been simulated.

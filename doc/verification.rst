@@ -518,7 +518,7 @@ and fails the run on any unknown edge. ``make gls`` prints these summaries.
 random state, which tells a fault of the design from one of synthesis.
 
 The list holds no_active seed 1 (N_fft 512, records before and after the
-first commit, 119,763 cycles) and mf_sizes seed 1 (every N_fft from 256 to
-4,096, 1,074,552 cycles). Both compare every output beat with the class model,
-as in the RTL runs. The two runs took 40 minutes on the netlist, against
+first commit, 126,154 cycles) and mf_sizes seed 1 (every N_fft from 256 to
+4,096, 1,116,738 cycles). Both compare every output beat with the class model,
+as in the RTL runs. The two runs took 46 minutes on the netlist, against
 under a minute on the RTL, so the other tests are left to the RTL runs.

@@ -120,8 +120,8 @@ engine meets in neither of its two layouts.
 | 533 MHz in ASAP7 | worst setup slack −7.6 ps by the synthesis estimate (a waveform unit path that meets in the unit's layout), −146.3 ps before buffering | `make synth` |
 | 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine misses setup at WC by 153.9 ps in its first layout, and its second leaves 678 router DRC violations | `make pnr`, `make pnr-top` |
 | Area and macros | 327,332 um², 339,058 cells, 332 RAM macros | `make synth` |
-| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (84,582 checks, 1,072,570 cycles, 36 min) and no_active seed 1 (5,249 checks, 118,986 cycles, 17 min), on the netlist of this tree | `make gls` |
-| Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,383,108 clock edges of both runs | `make gls` |
+| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (78,612 checks, 1,116,738 cycles, 33 min) and no_active seed 1 (5,250 checks, 126,154 cycles, 13 min), on the netlist of this tree | `make gls` |
+| Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,485,780 clock edges of both runs | `make gls` |
 
 ### Layout of the units
 
