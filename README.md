@@ -167,4 +167,4 @@ gives the details.
 
 The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
-about 11,800 lines.
+about 12,500 lines.
