@@ -283,3 +283,29 @@ Verification gaps
        Real mode, UMF, ZMF, resets in traffic and the file cases have not
        been run on a netlist, and no routed netlist and no SDF timing has
        been simulated.
+   * - Waveform unit checks
+     - A review of the waveform unit found two rules that hold by reading
+       but have no assertion. The pre-pass and post-pass can still write
+       one word in the cycle that carries ABORT, which
+       ``a_no_write_after_abort`` does not cover because it starts a cycle
+       later. The word is harmless, since the slot turns FREE and its
+       loaded lengths are cleared. The write-back of a waveform frame
+       reaches the slot's replica words only after the frame's reads,
+       because the inverse latency of 16,441 cycles exceeds the longest
+       frame, but no assertion orders the two. tb_wave sweeps ABORT from
+       ``wf_start`` on only, so an ABORT during the reciprocal square root
+       is not run.
+
+Form
+----
+
+The same review listed these departures from the house style, none of which
+changes behaviour. ``fbk_wave`` keeps its state enum and
+``fbk_wave_postpass`` a small packed struct locally rather than in the
+package. A few lines of ``fbk_wave.sv`` and ``fbk_fifo.sv`` differ from
+Verible's format. The assertions of ``fbk_ram_2p`` and ``fbk_twiddle_rom``
+run during reset, since those wrappers have no reset. The read-row register
+of ``fbk_ram_2p`` and the rounding controls of ``fbk_wave_postpass``
+(``right_q``, ``left_q``, ``half_q``) have no reset. The controls are loaded
+at the start of every pass before any use, and the read row only selects
+data.
