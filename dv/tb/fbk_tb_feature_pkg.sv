@@ -3122,7 +3122,7 @@ package fbk_tb_feature_pkg;
           info($sformatf("mode_mix: PRI %0d (%s, %s) under %0d%% backpressure ends %0d cycles after TLAST, %0d above PRI_CYCLES",
                          s, mode_of[s] ? "real" : "complex", zmf_of[s] ? "ZMF" : "MF", bp_pct, lat,
                          from_due - cfg.pri_cycles));
-        if (from_due > cfg.pri_cycles) over++;
+        if (from_due > longint'(cfg.pri_cycles)) over++;
         if (from_due > worst[mode_of[s]]) worst[mode_of[s]] = from_due;
         if (s > seq0) begin
           gap = longint'(env.in_mon.tlast_cycle[s]) - longint'(env.in_mon.tlast_cycle[s-1]);
