@@ -2622,13 +2622,20 @@ package fbk_tb_feature_pkg;
       super.new(env);
     endfunction
 
-    // Pending set with the other mode, for the next PRI start
-    task switch_mode(fbk_cfg cfg);
+    // Pending set with the given mode and window, for the next PRI start
+    task set_mode(fbk_cfg cfg, bit real_mode, bit zmf);
       bit err;
-      cfg.real_mode = !cfg.real_mode;
+      cfg.real_mode = real_mode;
+      cfg.zmf = zmf;
       write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
       command(CMD_REG_COMMIT, err);
-      check(!err, $sformatf("register commit to %s mode accepted", cfg.real_mode ? "real" : "complex"));
+      check(!err, $sformatf("register commit to %s mode, %s accepted", real_mode ? "real" : "complex",
+                            zmf ? "ZMF" : "MF"));
+    endtask
+
+    // Pending set with the other mode
+    task switch_mode(fbk_cfg cfg);
+      set_mode(cfg, !cfg.real_mode, cfg.zmf);
     endtask
 
     // One PRI, back from its TUSER beat once the swap it makes is past
@@ -3032,17 +3039,6 @@ package fbk_tb_feature_pkg;
       super.new(env);
     endfunction
 
-    // Pending set with the given mode and window, for the next PRI start
-    task set_mode(bit real_mode, bit zmf);
-      bit err;
-      cfg.real_mode = real_mode;
-      cfg.zmf = zmf;
-      write(REG_SH_MODE, {30'd0, cfg.zmf, cfg.real_mode});
-      command(CMD_REG_COMMIT, err);
-      check(!err, $sformatf("register commit to %s mode, %s accepted", real_mode ? "real" : "complex",
-                            zmf ? "ZMF" : "MF"));
-    endtask
-
     // PRIs of random mode and window, then the output drained and every PRI checked. An early PRI
     // comes less than PRI_CYCLES after the one before, and the PRI after it comes at least PRI_CYCLES
     // after the time it was due, so that its own bound does not depend on how a run of early PRIs counts.
@@ -3093,8 +3089,8 @@ package fbk_tb_feature_pkg;
         // with the drawn mode and rarely followed a real PRI.
         if (k + 1 < num_pri || !last) begin
           early_next = early && !prev_early && k + 1 < num_pri && (eligible++ % 2 == 0);
-          if (early_next && cfg.real_mode && (after_real++ % 2 == 0)) set_mode(0, $urandom_range(1));
-          else set_mode($urandom_range(1), $urandom_range(1));
+          if (early_next && cfg.real_mode && (after_real++ % 2 == 0)) set_mode(cfg, 0, $urandom_range(1));
+          else set_mode(cfg, $urandom_range(1), $urandom_range(1));
           if (mode_of[seq] && !cfg.real_mode) switches++;
         end
       end
