@@ -21,8 +21,9 @@ SYNTH_LIBS       = $(addprefix $(SYNTH_LIB_DIR)/,\
 SYNTH_MACRO_LIBS = $(sort $(wildcard $(SYNTH_LIB_DIR)/fakeram*.lib $(SYNTH_LIB_DIR)/fakeregfile*.lib))
 SYNTH_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# A unit takes the package, the common cells and the list that holds its file
-UNIT_F ?= $(firstword $(shell grep -l 'rtl/units/$(UNIT)\.sv' rtl/units/*.f 2>/dev/null))
+# A unit takes the package, the common cells and the list that holds its file;
+# the adaptive engine's lists bring their own package
+UNIT_F ?= $(firstword $(shell grep -lE 'rtl/(units|apc)/$(UNIT)\.sv' rtl/units/*.f rtl/apc/*.f 2>/dev/null))
 
 # Run one top: $(1) module, $(2) sources and file lists
 define synth_run
@@ -51,7 +52,7 @@ synth:
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
-	@test -n "$(UNIT_F)" || { echo "synth-unit: no list in rtl/units names $(UNIT).sv"; exit 1; }
+	@test -n "$(UNIT_F)" || { echo "synth-unit: no list in rtl/units or rtl/apc names $(UNIT).sv"; exit 1; }
 	$(call synth_run,$(UNIT),rtl/fbk_pkg.sv rtl/common/common.f $(UNIT_F))
 
 .DEFAULT_GOAL := $(synth_saved_goal)
