@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""Write the top-level cases of the adaptive engine that check_apc_case.py scores."""
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import apc_exact as ax  # noqa: E402
+import apc_float as af  # noqa: E402
+
+REPO = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
+DEFAULT_OUT = os.path.join(REPO, "dv", "apc", "tests", "cases")
+
+CHANNELS = 8
+NOISE_RMS = 4.0
+BLANKED_RMS = 2000.0
+WORD = ax.Format(24)
+
+# Batch and FIR job lengths of the specification, in cycles
+T_BATCH = {4: 211, 8: 432, 16: 1423, 32: 7767}
+DPC_PRI_CYCLES = 159_900
+
+
+def t_batch(n):
+    """Cycles per batch, taken from the next listed N up, since only four are tabulated."""
+    return T_BATCH[min(size for size in T_BATCH if size >= n)]
+
+
+def t_lag(n):
+    issues = sum(-(-(31 + n - d) // 8) * (n - d + (d == 0)) for d in range(n))
+    return 2 * n + 54 + issues
+
+
+def t_mf(n, cells):
+    positions = cells + 2 * (n - 1)
+    return (max(n, 8) - 8) * -(-positions // 8) + cells + 2 * n + 31
+
+
+def pri_cycles(n, k, cells, n_rec, channels):
+    """PRI spacing with half in reserve over the channels' matched filters, stages and output.
+
+    The budget formula of the specification is not written yet, so this estimate stands in
+    for the compute need, and a set refused for its budget shows up as a failed run.
+    """
+    batches = -(-cells // af.BATCH)
+    per_channel = t_mf(n, cells) + k * (batches * t_batch(n) + t_lag(n))
+    estimate = n_rec + channels * (per_channel + cells) + 4000
+    return int(math.ceil(1.5 * estimate / 1000.0)) * 1000
+
+
+class Case:
+    def __init__(self, name, seed, n, k, alpha_half, gc, r0, cells, m, n_rec, taps="lfm",
+                 sigma2=NOISE_RMS ** 2, chmask=0xFF, backpressure=0, sweep=1.0):
+        self.name, self.seed = name, seed
+        self.rng = np.random.default_rng(seed)
+        self.n, self.k, self.alpha_half, self.gc = n, k, alpha_half, gc
+        self.r0, self.cells, self.m, self.n_rec = r0, cells, m, n_rec
+        self.sigma2 = sigma2
+        self.chmask, self.backpressure = chmask, backpressure
+        self.taps = af.lfm(n, sweep=sweep) if taps == "lfm" else af.phase_code(n, self.rng)
+        self.pris = []
+        self.levels = []
+        self.checks = []
+        self.dpc = None
+        assert WORD.representable(sigma2) and 2.0 ** -16 <= sigma2 <= 2.0 ** 40, name
+        assert 4 <= n <= 32 and 0 <= k <= 3 and 1 <= cells <= 1024 and r0 + cells <= 4096, name
+        assert 0 <= m < n_rec, name
+
+    @property
+    def channels(self):
+        return [c for c in range(CHANNELS) if self.chmask >> c & 1]
+
+    def record(self, targets, rms=NOISE_RMS):
+        """One channel's PRI: point targets (cell, dB above the noise per sample) in noise."""
+        self.levels.append(max((level for _, level in targets), default=-math.inf))
+        samples = af.scene(self.taps, self.n_rec, targets, rms, self.rng)
+        # blanked samples carry strong data that the engine must not read
+        samples[:self.m] = af.quantize(af.noise(self.rng, self.m, BLANKED_RMS))
+        return samples
+
+    def pri(self, records):
+        pri = len(self.pris)
+        self.checks += [f"scene {pri} {channel} {level:.2f}" for channel, level in enumerate(self.levels)]
+        self.levels = []
+        self.pris.append(np.stack(records, axis=1))
+
+    def extended(self):
+        return self.r0 - (self.n - 1), self.r0 + self.cells + self.n - 1
+
+    def write(self, out, arguments):
+        folder = os.path.join(out, self.name)
+        os.makedirs(folder, exist_ok=True)
+        config = [
+            ("n", self.n), ("k", self.k), ("alpha_half", self.alpha_half), ("gc", self.gc),
+            ("sigma2", f"{WORD.word(self.sigma2):08x}"),
+            ("r0", self.r0), ("l", self.cells), ("m", self.m), ("chmask", self.chmask),
+            ("pri_cycles", pri_cycles(self.n, self.k, self.cells, self.n_rec, len(self.channels))),
+            ("num_pri", len(self.pris)), ("n_rec", self.n_rec), ("backpressure_pct", self.backpressure),
+        ]
+        with open(os.path.join(folder, "config.txt"), "w") as handle:
+            handle.writelines(f"{key} {value}\n" for key, value in config)
+        with open(os.path.join(folder, "taps.txt"), "w") as handle:
+            handle.writelines(f"{int(x.real)} {int(x.imag)}\n" for x in self.taps)
+        with open(os.path.join(folder, "input.txt"), "w") as handle:
+            for pri in self.pris:
+                for row in pri:
+                    handle.write(" ".join(f"{int(x.real)} {int(x.imag)}" for x in row) + "\n")
+        with open(os.path.join(folder, "checks.txt"), "w") as handle:
+            handle.writelines(line + "\n" for line in self.checks)
+        with open(os.path.join(folder, "README"), "w") as handle:
+            handle.write(f"Generated by dv/apc/pymodel/gen_apc_cases.py {arguments}, seed {self.seed}, "
+                         f"do not edit.\n")
+        if self.dpc:
+            self.write_dpc(out, arguments)
+
+    def write_dpc(self, out, arguments):
+        """The same input as a case of the pulse-compression engine: replica = taps, U = 1, MF window."""
+        name, nfft = self.dpc
+        folder = os.path.join(out, name)
+        os.makedirs(folder, exist_ok=True)
+        config = [("nfft_log2", nfft.bit_length() - 1), ("u_log2", 0), ("l_u", self.n), ("m", self.m),
+                  ("n_rec", self.n_rec), ("zmf", 0), ("ch_mask", self.chmask),
+                  ("pri_cycles", DPC_PRI_CYCLES), ("num_pri", len(self.pris)), ("backpressure_pct", 0)]
+        with open(os.path.join(folder, "config.txt"), "w") as handle:
+            handle.writelines(f"{key} {value}\n" for key, value in config)
+        with open(os.path.join(folder, "replica.txt"), "w") as handle:
+            handle.writelines(f"{int(x.real)} {int(x.imag)}\n" for x in self.taps)
+        with open(os.path.join(folder, "input.txt"), "w") as handle:
+            for pri in self.pris:
+                for beat, row in enumerate(pri):
+                    words = [str(int(beat == 0)), str(int(beat == len(pri) - 1))]
+                    words += [f"{int(x.real)} {int(x.imag)}" for x in row]
+                    handle.write(" ".join(words) + "\n")
+        with open(os.path.join(folder, "checks.txt"), "w") as handle:
+            handle.write("accuracy record\n")
+        with open(os.path.join(folder, "README"), "w") as handle:
+            handle.write(f"Generated by dv/apc/pymodel/gen_apc_cases.py {arguments}, seed {self.seed}, "
+                         f"do not edit. Input of {self.name} for the pulse-compression engine.\n")
+
+
+# Accuracy: every channel its own scene, the strongest echo inside the window
+def accuracy_targets(case, strongest_db):
+    first, last = case.extended()
+    main = case.r0 + int(case.rng.integers(0, case.cells))
+    targets = [(main, strongest_db)]
+    targets.append((main + int(case.rng.integers(1, case.n)) * int(case.rng.choice([-1, 1])),
+                    strongest_db - case.rng.uniform(3, 40)))
+    for _ in range(2):
+        targets.append((int(case.rng.integers(first, last)), case.rng.uniform(0, strongest_db)))
+    return targets
+
+
+ACCURACY_LEVELS = (60, 55, 50, 40, 30, 20, 60, 45)
+
+
+def accuracy_case(name, seed, n, k, alpha_half, gc, r0, cells, m, n_rec, pris=1, **options):
+    case = Case(name, seed, n, k, alpha_half, gc, r0, cells, m, n_rec, **options)
+    case.checks.append("accuracy")
+    for pri in range(pris):
+        levels = np.roll(ACCURACY_LEVELS, 3 * pri)
+        records = []
+        case.pri([case.record(accuracy_targets(case, float(level))) for level in levels])
+    return case
+
+
+# Full scale: the strongest echo clips the input
+def fullscale_case():
+    case = Case("apc_fullscale_n16_k2", 4101, 16, 2, 0, 0, 30, 48, 10, 110)
+    case.checks.append("accuracy")
+    full_db = 20 * math.log10(af.SAMPLE_MAX / NOISE_RMS)
+    records = []
+    for channel in range(CHANNELS):
+        strongest = full_db + (0.0 if channel < 4 else 6.0)
+        records.append(case.record(accuracy_targets(case, strongest)))
+    case.pri(records)
+    return case
+
+
+# Sidelobes and masking: 32 seeds as 8 channels by 4 PRIs
+SEED_PRIS = 4
+STRONG_DB = 50.0
+WEAK_DB = 10.0
+
+# The full-sweep chirp has a null of its matched filter's sidelobes at exactly N/2 cells, where
+# K = 0 would read the masked target correctly, so the masking cases sweep 0.9 of the sample rate.
+SWEEP = {"sidelobes": 1.0, "masking": 0.9}
+
+
+def figure_geometry(kind, n):
+    """Window and strong cell: the sidelobe cells within N-1 of the strong target, or the strong
+    and the masked target, all inside the window, with the window kept to one or two batches."""
+    r0 = 2 * n
+    if kind == "sidelobes":
+        cells = 2 * n if n > 16 else 32
+        strong = r0 + n - 1
+    else:
+        cells = 32
+        strong = r0 + 8
+    return r0, cells, strong, r0 + cells + 2 * n
+
+
+def figure_case(kind, n, k, seed):
+    r0, cells, strong, n_rec = figure_geometry(kind, n)
+    case = Case(f"apc_{kind}_n{n}_k{k}", seed, n, k, 0, 0, r0, cells, 0, n_rec, sweep=SWEEP[kind])
+    case.checks.append("accuracy")
+    case.checks.append(f"noise_rms {NOISE_RMS!r}")
+    weak = strong + n // 2
+    for pri in range(SEED_PRIS):
+        records = []
+        for channel in range(CHANNELS):
+            if kind == "sidelobes":
+                records.append(case.record([(strong, STRONG_DB)]))
+                case.checks.append(f"strong {pri} {channel} {strong} {STRONG_DB!r}")
+            else:
+                records.append(case.record([(strong, STRONG_DB), (weak, WEAK_DB)]))
+                case.checks.append(f"weak {pri} {channel} {weak} {WEAK_DB!r}")
+        case.pri(records)
+    case.checks.append(kind)
+    return case
+
+
+# Noise: K = 0, noise only, the window running past n_rec
+def noise_case():
+    case = Case("apc_noise_n32_k0", 4301, 32, 0, 0, 0, 80, 1024, 80, 1080)
+    case.checks += ["accuracy", f"noise_rms {NOISE_RMS!r}", "noise"]
+    for _ in range(2):
+        case.pri([case.record([]) for _ in range(CHANNELS)])
+    return case
+
+
+# K = 0 against the pulse-compression engine's matched filter, an odd N and a phase code
+def dpc_pair_case():
+    case = Case("apc_mfpair_n27_k0", 4401, 27, 0, 0, 0, 20, 400, 30, 400, taps="code")
+    case.dpc = ("apc_mfpair_n27_dpc", 512)
+    case.checks.append("accuracy")
+    levels = (60, 55, 50, 40, 30, 20, 10, 45)
+    for pri in range(2):
+        case.pri([case.record(accuracy_targets(case, float(level))) for level in np.roll(levels, pri)])
+    return case
+
+
+def accuracy_cases():
+    specs = [
+        # name, seed, N, K, alpha 1/2, GC, R0, L, M, n_rec, PRIs, options
+        ("apc_acc_n4_k0", 4001, 4, 0, 0, 0, 0, 100, 0, 90, 2, {}),
+        ("apc_acc_n4_k3_half_gc", 4002, 4, 3, 1, 1, 20, 100, 30, 140, 2, {"taps": "code"}),
+        ("apc_acc_n8_k1_one_mmse", 4003, 8, 1, 0, 0, 40, 70, 8, 130, 2, {}),
+        ("apc_acc_n8_k2_half_gc", 4004, 8, 2, 1, 1, 5, 70, 0, 70, 2, {"taps": "code", "backpressure": 5}),
+        ("apc_acc_n16_k2_one_gc", 4005, 16, 2, 0, 1, 64, 48, 16, 150, 1, {"chmask": 0xB7}),
+        ("apc_acc_n16_k3_half_mmse", 4006, 16, 3, 1, 0, 10, 48, 20, 65, 1, {"sigma2": 4.0}),
+        ("apc_acc_n32_k1_half_gc", 4007, 32, 1, 1, 1, 100, 40, 40, 180, 1, {"taps": "code"}),
+        ("apc_acc_n32_k3_one_mmse", 4008, 32, 3, 0, 0, 31, 40, 0, 90, 1, {}),
+    ]
+    cases = {}
+    for name, seed, n, k, half, gc, r0, cells, m, n_rec, pris, options in specs:
+        fields = (name, seed, n, k, half, gc, r0, cells, m, n_rec)
+        cases[name] = lambda a=fields, p=pris, o=options: accuracy_case(*a, pris=p, **o)
+    return cases
+
+
+def figure_cases():
+    cases = {}
+    for kind, base in (("sidelobes", 4200), ("masking", 4250)):
+        for n in (16, 32):
+            # K = 2 and K = 0 share a seed, so they see the same input
+            for k in (2, 0):
+                cases[f"apc_{kind}_n{n}_k{k}"] = (lambda kind=kind, n=n, k=k, s=base + n:
+                                                  figure_case(kind, n, k, s))
+    return cases
+
+
+CASES = {
+    **accuracy_cases(),
+    "apc_fullscale_n16_k2": fullscale_case,
+    **figure_cases(),
+    "apc_noise_n32_k0": noise_case,
+    "apc_mfpair_n27_k0": dpc_pair_case,
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=DEFAULT_OUT)
+    parser.add_argument("names", nargs="*", help="cases to write, all when none")
+    args = parser.parse_args(argv)
+    names = args.names or list(CASES)
+    unknown = [n for n in names if n not in CASES]
+    if unknown:
+        parser.error("unknown case: " + ", ".join(unknown))
+    out = os.path.abspath(args.out)
+    shown = os.path.relpath(out, REPO) if out.startswith(REPO + os.sep) else os.path.basename(out)
+    for name in names:
+        case = CASES[name]()
+        case.write(out, f"--out {shown} {name}")
+        print(f"wrote {os.path.join(shown, name)}" + (f" and {case.dpc[0]}" if case.dpc else ""))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
