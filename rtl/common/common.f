@@ -1,9 +1,3 @@
-+incdir+rtl/common
-rtl/common/fbk_rst_sync.sv
-rtl/common/fbk_ram_pkg.sv
-rtl/common/fbk_ram_1p.sv
-rtl/common/fbk_ram_2p.sv
-rtl/common/fbk_fifo.sv
-rtl/common/fbk_mul.sv
+-f rtl/common/cells.f
 rtl/common/fbk_twiddle_table.sv
 rtl/common/fbk_twiddle_rom.sv
