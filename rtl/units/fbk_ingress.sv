@@ -1,7 +1,8 @@
-// Input framer with two record banks. Every AXIS beat is registered, framed
-// into PRIs and, for an accepted PRI, written at its beat index into the bank
-// taken at the PRI start. Banks are taken and freed in turn, so the reader
-// follows the same alternation and always finds the oldest closed PRI next.
+// Input framer with two record banks. Every AXIS beat is registered and framed
+// into PRIs by the shared framer and, for an accepted PRI, written at its beat
+// index into the bank taken at the PRI start. Banks are taken and freed in
+// turn, so the reader follows the same alternation and always finds the
+// oldest closed PRI next.
 `include "fbk_assert.svh"
 
 // The assertions sample rst_n in their disable condition and TREADY follows
@@ -59,16 +60,20 @@ module fbk_ingress
   // Eight macro rows share a request register, as in the replica RAM
   localparam int unsigned BANK_GROUP_ROWS = 8;
 
-  // Input register
-  logic                  beat_valid_q;
-  logic                  beat_start_q;
-  logic                  beat_user_q;
-  logic                  beat_last_q;
-  logic  [   BANK_W-1:0] beat_data_q;
+  // Framed beat
+  logic                  beat_last;
+  logic  [   BANK_W-1:0] beat_data;
+  logic                  pri_open;
+
+  // Framer outputs that this unit does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  framed_valid;
+  logic                  framed_single;
+  logic                  framed_close;
+  logic                  framed_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Open PRI
-  logic                  open_q;
-  logic                  open_d;
   logic                  keep_q;
   logic                  keep_d;
   logic                  open_bank_q;
@@ -90,18 +95,18 @@ module fbk_ingress
   logic  [NUM_BANKS-1:0] busy_q;
   logic  [NUM_BANKS-1:0] closed_q;
   logic  [NUM_BANKS-1:0] release_bank;
-  desc_t                 bank_desc_q  [NUM_BANKS];
+  desc_t                 bank_desc_q   [NUM_BANKS];
   logic  [NUM_BANKS-1:0] closed_d1_q;
   logic  [NUM_BANKS-1:0] closed_d2_q;
   logic  [NUM_BANKS-1:0] bank_ready;
 
   // Largest kept sample magnitude per bank and channel
-  logic  [ SAMPLE_W-1:0] beat_re_mag_q[   NUM_CH];
-  logic  [ SAMPLE_W-1:0] beat_im_mag_q[   NUM_CH];
-  logic  [ SAMPLE_W-1:0] mag_q        [   NUM_CH];
+  logic  [ SAMPLE_W-1:0] beat_re_mag_q [   NUM_CH];
+  logic  [ SAMPLE_W-1:0] beat_im_mag_q [   NUM_CH];
+  logic  [ SAMPLE_W-1:0] mag_q         [   NUM_CH];
   logic                  mag_valid_q;
   logic                  mag_bank_q;
-  logic  [ SAMPLE_W-1:0] bank_max_q   [NUM_BANKS] [NUM_CH];
+  logic  [ SAMPLE_W-1:0] bank_max_q    [NUM_BANKS] [NUM_CH];
   desc_t                 reader_desc;
 
   // Beat decode
@@ -122,8 +127,8 @@ module fbk_ingress
   // Bank ports
   logic  [NUM_BANKS-1:0] ram_en;
   logic  [NUM_BANKS-1:0] ram_we;
-  logic  [   ADDR_W-1:0] ram_addr     [NUM_BANKS];
-  logic  [   BANK_W-1:0] ram_rdata    [NUM_BANKS];
+  logic  [   ADDR_W-1:0] ram_addr      [NUM_BANKS];
+  logic  [   BANK_W-1:0] ram_rdata     [NUM_BANKS];
   logic  [NUM_BANKS-1:0] rd_ram_en;
   logic  [   ADDR_W-1:0] rd_ram_addr;
 
@@ -147,42 +152,44 @@ module fbk_ingress
   // release already takes a beat.
   assign s_axis_tready_o = rst_n;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-      beat_start_q <= 1'b0;
-      beat_user_q  <= 1'b0;
-      beat_last_q  <= 1'b0;
-    end else begin
-      beat_valid_q <= s_axis_tvalid_i;
-      beat_start_q <= s_axis_tvalid_i && s_axis_tuser_i;
-      beat_user_q  <= s_axis_tuser_i;
-      beat_last_q  <= s_axis_tlast_i;
-    end
-  end
+  fbk_pri_framer #(
+      .DATA_W(BANK_W)
+  ) u_framer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_axis_tdata_i (s_axis_tdata_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
+      .s_axis_tlast_i (s_axis_tlast_i),
+      .s_axis_tvalid_i(s_axis_tvalid_i),
+      .beat_valid_o   (framed_valid),
+      .beat_last_o    (beat_last),
+      .beat_data_o    (beat_data),
+      .open_o         (pri_open),
+      .start_o        (beat_start),
+      .cont_o         (beat_cont),
+      .stray_o        (beat_stray),
+      .cut_o          (close_prev),
+      .single_o       (framed_single),
+      .close_o        (framed_close),
+      .framing_o      (framed_error)
+  );
 
-  // The magnitudes are taken at the input and not from beat_data_q, whose
+  // The magnitudes are taken at the input and not from the framed beat, whose
   // bits also drive the write data of every bank macro. They load on every
   // cycle, because with the beat's enable the lowest magnitude bit is the same
   // flop as a data bit and synthesis merges the two, which puts the bank load
   // back on the compare. Only the magnitudes of valid beats are used.
   always_ff @(posedge clk_i) begin
-    if (s_axis_tvalid_i) beat_data_q <= s_axis_tdata_i;
     for (int c = 0; c < NUM_CH; c++) begin
       beat_re_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+:16]);
       beat_im_mag_q[c] <= part_magnitude(s_axis_tdata_i[32*c+16+:16]);
     end
   end
 
-  // Framing
-  assign beat_start = beat_start_q;
-  assign beat_cont = beat_valid_q && !beat_user_q && open_q;
-  assign beat_stray = beat_valid_q && !beat_user_q && !open_q;
-  assign close_prev = beat_start && open_q;
+  // Acceptance
   assign accept = beat_start && nxt_valid_i && bank_free_q;
 
   always_comb begin
-    open_d      = open_q;
     keep_d      = keep_q;
     open_bank_d = open_bank_q;
     open_nrec_d = open_nrec_q;
@@ -197,8 +204,7 @@ module fbk_ingress
 
     if (beat_start) begin
       // The TUSER beat closes whatever is open, then opens the new PRI
-      close_open  = open_q && keep_q;
-      open_d      = !beat_last_q;
+      close_open  = pri_open && keep_q;
       keep_d      = accept;
       open_bank_d = wr_ptr_q;
       open_nrec_d = nxt_rs_i.n_rec;
@@ -207,13 +213,12 @@ module fbk_ingress
       store       = accept;
       store_addr  = '0;
       store_bank  = wr_ptr_q;
-      close_new   = accept && beat_last_q;
+      close_new   = accept && beat_last;
     end else if (beat_cont) begin
       store = keep_q && (count_q < open_nrec_q);
       if (store) count_d = count_q + 1'b1;
       open_rx = count_d;
-      if (beat_last_q) begin
-        open_d     = 1'b0;
+      if (beat_last) begin
         close_open = keep_q;
       end
     end
@@ -250,7 +255,6 @@ module fbk_ingress
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      open_q       <= 1'b0;
       keep_q       <= 1'b0;
       open_bank_q  <= 1'b0;
       open_nrec_q  <= '0;
@@ -260,7 +264,6 @@ module fbk_ingress
       wr_ptr_q     <= 1'b0;
       short_pend_q <= 1'b0;
     end else begin
-      open_q       <= open_d;
       keep_q       <= keep_d;
       open_bank_q  <= open_bank_d;
       open_nrec_q  <= open_nrec_d;
@@ -330,7 +333,7 @@ module fbk_ingress
         .en_i   (ram_en[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
-        .wdata_i(beat_data_q),
+        .wdata_i(beat_data),
         .rdata_o(ram_rdata[b])
     );
 
@@ -415,13 +418,13 @@ module fbk_ingress
   // Assertions
   `FBK_ASSERT(a_tready_high, $past(rst_n) |-> s_axis_tready_o, clk_i, rst_n)
   `FBK_ASSERT(a_accept_on_start, pri_accept_o |-> pri_start_o, clk_i, rst_n)
-  `FBK_ASSERT(a_start_is_beat, beat_start_q == (beat_valid_q && beat_user_q), clk_i, rst_n)
   `FBK_ASSERT(a_free_is_next_bank, bank_free_q == !busy_q[wr_ptr_q], clk_i, rst_n)
   `FBK_ASSERT(a_shift_on_first, rd_sof_o |-> rd_desc_o.in_shift == input_shift(
                                 bank_max_q[reader_desc.bank][reader_desc.chan]), clk_i, rst_n)
   `FBK_ASSERT(a_accept_mask, accept |-> nxt_rs_i.ch_mask != '0, clk_i, rst_n)
   `FBK_ASSERT(a_count_bound, count_q <= open_nrec_q, clk_i, rst_n)
-  `FBK_ASSERT(a_open_bank_busy, open_q && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q], clk_i, rst_n)
+  `FBK_ASSERT(a_open_bank_busy,
+              pri_open && keep_q |-> busy_q[open_bank_q] && !closed_q[open_bank_q], clk_i, rst_n)
   `FBK_ASSERT(a_one_drop_cause, !(evt_d.drop_overrun && evt_d.drop_inactive), clk_i, rst_n)
   `FBK_ASSERT(a_event_registered, evt_o == $past(evt_d), clk_i, rst_n)
   `FBK_ASSERT(a_short_backlog, !(short_open && short_new && short_pend_q), clk_i, rst_n)
