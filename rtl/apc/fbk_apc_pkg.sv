@@ -20,6 +20,7 @@ package fbk_apc_pkg;
   localparam int unsigned BATCH_MAX = L_MAX / LANES;
   localparam int unsigned BATCH_W = 5;  // batch index 0 .. 31
   localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned SEQ_W = 16;
   localparam int unsigned ENERGY_W = 37;  // sum of 32 taps of |s|^2, unsigned
 
   // Extended window of the matched filter and the estimate RAM:
@@ -44,13 +45,14 @@ package fbk_apc_pkg;
   localparam int unsigned BORDER_MAX = N_MAX + 2;
   localparam int unsigned MAT_ENTRIES = BORDER_MAX * (BORDER_MAX + 1) / 2;  // 595
 
-  // Channel contexts held by the estimate RAM at once
-  localparam int unsigned NUM_CTX = 2;
-  localparam int unsigned CTX_W = 1;
+  // Channel contexts of the estimate RAM: every channel of a PRI keeps its
+  // rho from stage to stage, so the scheduler uses the channel as context
+  localparam int unsigned NUM_CTX = 8;
+  localparam int unsigned CTX_W = 3;
 
   // Floating-point format: sign, biased exponent, significand with a hidden one.
   // The exponent field 0 is zero (only the all-zero word), 1 .. 255 are normal.
-  localparam int unsigned FP_MANT_W = 24;  // F, hidden one included
+  localparam int unsigned FP_MANT_W = 32;  // F, hidden one included
   localparam int unsigned FP_EXP_W = 8;
   localparam int unsigned FP_BIAS = 127;
   localparam int unsigned FP_FRAC_W = FP_MANT_W - 1;
@@ -119,6 +121,8 @@ package fbk_apc_pkg;
     logic [POS_W:0]       n_rec;  // samples in the PRI, up to 8,192
     fp_t                  inv_es;  // 1 / E_s
     fp_t                  sqrt_es;  // sqrt(E_s)
+    logic [NUM_CH-1:0]    chmask;
+    logic [SEQ_W-1:0]     seq;  // PRI sequence number
   } apc_set_t;
 
   typedef csample_t [N_MAX-1:0] apc_taps_t;
