@@ -23,8 +23,10 @@ def read_list(path):
                 cut = words.index("--check")
                 words, check = words[:cut], words[cut + 1:]
             plusargs = [w for w in words if w.startswith("+")]
-            random_start = "@random" in words
-            words = [w for w in words if not w.startswith("+") and w != "@random"]
+            # @random starts fbk_top from random values, @random:MODULE another design
+            marks = [w for w in words if w == "@random" or w.startswith("@random:")]
+            random_start = marks[-1].partition(":")[2] or "fbk_top" if marks else ""
+            words = [w for w in words if not w.startswith("+") and w not in marks]
             if len(words) < 4:
                 sys.exit(f"{path}:{number}: expected 'filelist top test seed...'")
             filelist, top, test, seeds = words[0], words[1], words[2], words[3:]
@@ -73,7 +75,8 @@ def run_one(args, filelist, top, test, seed, plusargs, check, random_start):
         f"+TEST={test}", f"+DUMP={dump}",
     ] + plusargs + args.extra
     if random_start:
-        command += shlex.split(args.random_start.replace("{seed}", str(seed)))
+        options = args.random_start.replace("{seed}", str(seed)).replace("{design}", random_start)
+        command += shlex.split(options)
     if args.cache_opt:
         command += [args.cache_opt, os.path.join(args.out, "cache", bench)]
     output, code = run_command(command, args.timeout)
@@ -91,14 +94,14 @@ def run_one(args, filelist, top, test, seed, plusargs, check, random_start):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, action="append")
     parser.add_argument("--known", default="")
     parser.add_argument("--sim", required=True)
     parser.add_argument("--seed-opt", default="--seed")
     parser.add_argument("--top-opt", default="--top")
     parser.add_argument("--cache-opt", default="")
     parser.add_argument("--random-start", default="",
-                        help="simulator options for a random initial state, {seed} replaced")
+                        help="simulator options for a random initial state, {seed} and {design} replaced")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -107,7 +110,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    runs = read_list(args.list)
+    runs = [run for path in args.list for run in read_list(path)]
     if args.only:
         runs = [r for r in runs if re.search(args.only, f"{r[1]}.{r[2]}.{r[3]}")]
     if any(r[6] for r in runs) and not args.random_start:

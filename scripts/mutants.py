@@ -132,11 +132,15 @@ def moved(row, line):
     return f" (old text found at line {line})" if line != int(row["line"]) else ""
 
 
-def named_runs(row, regress="dv/tests/regress.txt"):
-    """The runs of the regression list that a row's test pattern names, in list order."""
+REGRESS_LISTS = ("dv/tests/regress.txt", "dv/apc/tests/regress.txt")
+
+
+def named_runs(row, lists=REGRESS_LISTS):
+    """The runs of the regression lists that a row's test pattern names, in list order."""
     pattern = re.compile(row["test"])
     names = []
-    for _filelist, top, test, seed, *_rest in read_list(regress):
+    runs = [run for path in lists for run in read_list(path)]
+    for _filelist, top, test, seed, *_rest in runs:
         name = f"{top}.{test}.{seed}"
         if pattern.search(name) and name not in names:
             names.append(name)
