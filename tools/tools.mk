@@ -12,7 +12,7 @@ ELAB_TOP_OPT  := --top
 ELAB_TRUST    := --ours
 
 # Random initial state of the engine's flops and memories for top-level runs
-SIM_RANDOM_START := --two-state=random:{seed} --two-state-module fbk_top
+SIM_RANDOM_START := --two-state=random:{seed} --two-state-module {design}
 
 # Word-level reference of one unit, used to show that a mutant elaborates to
 # the same design as the original; {top} and {out} are filled in per proof
