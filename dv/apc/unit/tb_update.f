@@ -1,0 +1,5 @@
+-f rtl/apc/update.f
+-f rtl/models/models.f
+dv/apc/model/fbk_apc_model_pkg.sv
+dv/apc/unit/fbk_apc_unit_tb_pkg.sv
+dv/apc/unit/tb_update.sv
