@@ -16,7 +16,12 @@ MODELS  := rtl/models/models.f
 REGRESS := dv/tests/regress.txt
 KNOWN   := dv/tests/known_failures.txt
 
-.PHONY: all lint test test-sim test-py rsqrt-sweep elab mutants clean
+# Adaptive engine
+APC_TOP     := fbk_apc_top
+APC_F       := rtl/apc/apc.f
+APC_REGRESS := dv/apc/tests/regress.txt
+
+.PHONY: all lint lint-apc test test-sim test-py rsqrt-sweep apc-format-study elab elab-apc mutants clean
 
 .DEFAULT_GOAL := all
 
@@ -25,17 +30,21 @@ all: lint test elab
 # Verilator -Wall and slang on the shipped build. SYNCASYNCNET is waived because
 # every assertion's disable iff reads the asynchronous reset net, which Verilator
 # counts as a synchronous use although no logic is built from it.
-lint:
+lint: lint-apc
 	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) -f $(RTL_F) -f $(MODELS)
 	slang --top $(TOP) -f $(RTL_F) -f $(MODELS) --error-limit 50
+
+lint-apc:
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(APC_TOP) -f $(APC_F) -f $(MODELS)
+	slang --top $(APC_TOP) -f $(APC_F) -f $(MODELS) --error-limit 50
 
 # Unit and top-level tests under the simulator, then the float-model self-tests
 test: test-py test-sim
 
 test-sim:
-	$(PYTHON) dv/run_tests.py --list $(REGRESS) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --list $(REGRESS) --list $(APC_REGRESS) --known $(KNOWN) \
 	  --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) --top-opt=$(SIM_TOP_OPT) \
-	  --cache-opt=$(SIM_CACHE_OPT) --random-start="$(SIM_RANDOM_START)" --out $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+	  --cache-opt=$(SIM_CACHE_OPT) --random-start="$(SIM_RANDOM_START)" --out $(BUILD)/test --jobs $(JOBS) --timeout 2400 $(if $(ONLY),--only '$(ONLY)')
 
 # Every scaled energy of the reciprocal square root, a long run outside the regression
 rsqrt-sweep:
@@ -44,15 +53,24 @@ rsqrt-sweep:
 	  --cache-opt=$(SIM_CACHE_OPT) --out $(BUILD)/sweep --jobs $(JOBS) --timeout 3600
 
 test-py:
-	$(PYTHON) -m pytest -q dv/pymodel
+	$(PYTHON) -m pytest -q dv/pymodel dv/apc/pymodel
+
+# Number format of the adaptive engine: exact rendering at F = 24, 28, 32 against float64 (outside CI)
+apc-format-study:
+	$(PYTHON) dv/apc/pymodel/format_study.py
 
 # Synthesis front end: no latch, loop, undriven or multiply driven net
-elab:
+elab: elab-apc
 	$(ELAB_CMD) $(ELAB_TOP_OPT) $(TOP) $(foreach m,$(wildcard rtl/models/*.sv),$(ELAB_TRUST) $(m)) -f $(RTL_F)
+
+elab-apc:
+	$(ELAB_CMD) $(ELAB_TOP_OPT) $(APC_TOP) $(foreach m,$(wildcard rtl/models/*.sv),$(ELAB_TRUST) $(m)) -f $(APC_F)
 
 # Deliberate test bugs, each applied to a copy of the tree and run against its test
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS) \
+	  --ref-cmd '$(MUTANT_REF_CMD)'
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/apc_mutants.tsv --out $(BUILD)/mutants_apc --jobs $(JOBS) \
 	  --ref-cmd '$(MUTANT_REF_CMD)'
 
 clean:
