@@ -29,6 +29,43 @@ The float64 model is the reference for every figure below. It uses the
 zero-filled record model of the specification, so a cell whose span runs past
 n_rec or into the blanked samples reads zeros there.
 
+Testbenches
+-----------
+
+Every bench is class-based, checks against the class model and ends with
+"N passed, M failed". The unit benches model the unit's neighbours (the D
+window for the solver, the record bank and the ρ source for the FIR engine),
+hold random backpressure on every ready input, reset the unit in
+mid-traffic and start work in the first cycle after the reset.
+
+=================  ===============================================================
+Bench and tests    What it checks
+=================  ===============================================================
+tb_fp: fp,         Every floating-point unit against ``apc_fp``, bit for bit, with
+fp_sweep           latencies; the sweep runs the reciprocal and the square root
+                   over every value of the top 23 fraction bits
+tb_model: model    The class model alone: hand cases, identities, exact references
+                   built in the bench, and the cross-check cases of the Python
+                   rendering
+tb_solver:         Batches at every N from 4 to 32 from realistic, random,
+solver,            clamp-forcing and overflow-forcing D windows, short batches,
+solver_reset       back-to-back batches of other N, and the batch cycle count of
+                   the specification to the cycle
+tb_fir: fir,       Matched-filter and lag-sum jobs at random N, R0, L, M and
+fir_reset          n_rec, the D window read back whole, saturated columns and
+                   both cycle counts
+tb_update:         Matched-filter and solver results at every K, α and GC, the
+update,            estimate RAM read back, done pulses and counts
+update_reset
+tb_apc_regs,       Registers, COMMIT causes and derived values, sets; framing,
+tb_apc_ingress,    acceptance and banks; the scheduler's order, barriers and
+tb_apc_sched       budget values against a second rendering of the formula
+tb_apc             The whole engine: smoke, corners, commit_checks, commit_race,
+                   errors, reset, budget, throughput (the mission points, and 64
+                   PRIs under 5% output backpressure), random_soak and the case
+                   runs below
+=================  ===============================================================
+
 Top-level cases
 ---------------
 
@@ -56,10 +93,10 @@ Dump             One line per output beat: ``ch seq index re im sat``, where
 
 Each of the eight channels carries a scene of its own, so one PRI gives eight
 records. The blanked samples (t < M) hold noise at 2,000 LSB rms, which the
-engine must never read. The specification gives no compute-need formula yet,
-so the generator sets ``pri_cycles`` to 1.5 times an estimate built from the
-cycle counts of the FIR engine and the solver, and a set that the engine's
-budget check refuses shows up as a failed run.
+engine must never read. The generator sets ``pri_cycles`` to 1.5 times an
+estimate built from the cycle counts of the FIR engine and the solver, and a
+set that the engine's budget check refuses shows up as a failed run. The
+budget itself is checked by the top-level test ``budget``.
 
 The lines of ``checks.txt`` are:
 
@@ -192,8 +229,9 @@ where peak is the largest output of the matched filter over its n_bins
 emitted bins and n_cells is the number of cells compared. The first term is
 the pulse-compression engine's own accuracy target (error power 100 dB below
 the record's peak over its bins), taken over the compared cells only. The
-second covers the five roundings of a K = 0 word at F = 24 (the conversion of
-the exact sum, 1/E_s, the product, sqrt(E_s) and the product). The last is the
+second covers the five roundings of a K = 0 word (the conversion of the exact
+sum, 1/E_s, the product, sqrt(E_s) and the product), taken at F = 24, which
+also bounds the wider format of the engine. The last is the
 adaptive engine's output rounding of half an LSB of 2^−8 per component.
 The check also confirms that the two float models agree on those cells.
 
@@ -214,9 +252,7 @@ Results
 The figures below come from ``make test-sim ONLY='tb_apc\.file_case|tb_top\.file_case\.101'``
 on the RTL of this tree, with every beat also matched bit for bit by the
 testbench's scoreboard. The float64 column is the model's figure on the same
-input. Nine runs fail in the simulator for the reasons under Known failures,
-so the regression does not call the checker for them, and their figures come
-from running the checker by hand on the dumps of the same runs.
+input. Every run passes, and the checker scores every dump.
 
 ======================  =============================  ============  ==========  =================
 Target                  Case                           Measured      Float64     Bound
@@ -229,7 +265,7 @@ Masking, K = 2          apc_masking_n16_k2             −0.093 dB     −0.094 
 Masking, K = 2          apc_masking_n32_k2             −0.109 dB     −0.108 dB   within 1 dB
 Masking, K = 0          apc_masking_n16_k0             +16.20 dB     +16.20 dB   off by over 3 dB
 Masking, K = 0          apc_masking_n32_k0             +5.79 dB      +5.79 dB    off by over 3 dB
-Masking, every seed     the four masking cases         0.010 dB      (none)      0.2 dB
+Masking, every seed     the four masking cases         0.0003 dB     (none)      0.2 dB
                                                        worst
 Noise                   apc_noise_n32_k0               −0.0068 dB    −0.0069 dB  within 0.05 dB
 K = 0 against the MF    apc_mfpair_n27_k0              0.0005 LSB    (none)      0.0035 LSB
@@ -248,8 +284,8 @@ Case                        Accuracy  Case                             Accuracy
 ==========================  ========  ===============================  ========
 apc_acc_n4_k0               87.4      apc_acc_n16_k3_half_mmse         100.0
 apc_acc_n4_k3_half_gc       81.1      apc_acc_n32_k1_half_gc           103.2
-apc_acc_n8_k1_one_mmse      96.6      apc_acc_n32_k3_one_mmse          69.0
-apc_acc_n8_k2_half_gc       76.4      apc_fullscale_n16_k2 (reported)  83.8
+apc_acc_n8_k1_one_mmse      96.6      apc_acc_n32_k3_one_mmse          103.9
+apc_acc_n8_k2_half_gc       96.6      apc_fullscale_n16_k2 (reported)  133.1
 apc_acc_n16_k2_one_gc       100.2
 ==========================  ========  ===============================  ========
 
@@ -257,40 +293,11 @@ The sidelobe, masking, noise and comparison cases lie 75.5 dB or more below
 their peaks. Where a record's figure is close to the output rounding's own
 floor (a 20 dB scene at small N), the printed rounding figure says so.
 
-Known failures
---------------
-
-These runs are listed in ``dv/tests/known_failures.txt`` and stay in the
-regression.
-
-=========================================  ===================================================
-Runs of ``tb_apc.file_case``               Reason
-=========================================  ===================================================
-3 (apc_acc_n32_k3_one_mmse)                Accuracy 69.0 dB against 70 dB. The bit-exact
-                                           rendering at F = 24 gives the same 69.0 dB and at
-                                           F = 28 gives 87.4 dB, so the engine computes what
-                                           the number format prescribes and the format is too
-                                           narrow for this scene, as the number-format study
-                                           of the specification also finds
-9, 11, 12, 13 (cases with a short last     The engine's own assertions on known results fire
-batch)                                     in the lag unit's y conversion and in masked solver
-                                           lanes in a four-state start. Masked lanes of the
-                                           last batch read samples past the kept span. Every
-                                           beat matches the class model and the checker
-                                           passes the dumps
-8, 14, 15, 19 (K = 0 at N = 32 and 27)     The testbench expects STATUS to show no bank busy
-                                           and no processing in the register sweep right after
-                                           the last beat, while the engine still finishes the
-                                           extended window's trailing positions. STATUS is
-                                           clear a few hundred cycles later. The checker
-                                           passes the dumps
-=========================================  ===================================================
-
 Not covered
 -----------
 
-The specification gives no compute-need formula yet, so ``pri_cycles`` is an
-estimate and the budget check is not exercised by these cases. No case drives
+The cases set ``pri_cycles`` from an estimate, so they do not exercise the
+budget check, which the top-level test ``budget`` does. No case drives
 an output word into saturation: the full-scale scene peaks near 2^17 LSB, far
 below the 2^23 LSB limit of the output format. The comparison with the
 pulse-compression engine runs at one N (27, a phase code). The sidelobe and
