@@ -267,3 +267,156 @@ specification, so they are kept in the same form.
        of 159,900).
      - tb.fwd seed 1 (256 then 4,096 points), budget, budget_latency,
        commit_rules at the new need
+
+Adaptive engine
+---------------
+
+The plan of the adaptive engine was reviewed in the same way before its
+design started (A1 to A6). Once the units and the documents existed, a second
+review worked cases through the specification, the interface and the
+microarchitecture of the adaptive engine alone (A7 to A17), and the
+integration of the units found two more (A18, A19). Tests are named as in the
+adaptive engine's regression list (dv/apc/tests/regress.txt), where
+``file_case`` runs carry the case folder they stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - With one shadow and one active waveform, a commit during PRI n made
+       its remaining batches use the new waveform, so one record mixed two
+       sets, and a bank released at its last load let a third PRI need a
+       set that was gone.
+     - Critical
+     - Every record bank has its own set, copied at the PRI start and read
+       by every unit. The bank and its set are released after the PRI's
+       last final estimate.
+     - tb_apc commit_race seeds 1 to 3, random_soak
+   * - A2
+     - A real-mode beat carries no mode, so a real stream would be taken as
+       complex words and give no peak.
+     - Major
+     - The engine takes complex beats only, and the interface says so.
+     - None in simulation (*Flameback-APC interface*, Input stream)
+   * - A3
+     - The masking target failed for some short codes for reasons of the
+       algorithm, not of the RTL.
+     - Major
+     - Sidelobe and masking targets are stated for LFM waveforms at N = 16
+       and 32, together with the float64 model's figures.
+     - file_case apc_sidelobes_* and apc_masking_* at K = 0 and K = 2
+   * - A4
+     - At the record's end the zero-filled model reads zeros where the
+       DPC's MF reads its circulant fill, so the last cells lost noise
+       power (−0.066 dB over the window).
+     - Minor
+     - The specification states the zero-filled model. The noise target
+       and the equality with the DPC apply to cells whose span lies on
+       kept samples.
+     - file_case apc_noise_n32_k0, apc_mfpair_n27_k0 with the DPC's
+       file_case 101
+   * - A5
+     - σ² = 2^−100 passed COMMIT, and an all-zero record then pushed
+       sᴴA⁻¹s above the format.
+     - Minor
+     - COMMIT refuses σ² outside 2^−16 to 2^40. An overflow saturates and
+       is counted.
+     - tb_apc commit_checks, tb.solver (forced overflow)
+   * - A6
+     - At K = 0 the budget counted one matched filter, and the loader left
+       the trailing block of the previous batch.
+     - Minor
+     - The need counts every channel's matched filter and the output. The
+       trailing block starts from zero.
+     - tb_apc budget, tb.solver (back-to-back batches of other N)
+   * - A7
+     - The estimate RAM held two channel contexts, while stage-major
+       processing keeps every enabled channel's ρ from stage to stage. With
+       channels 0 and 2 at K = 2, channel 0's stage 2 read channel 2's ρ.
+     - Critical
+     - Eight contexts, one per channel, in 16 arrays.
+     - file_case runs with eight channels at K >= 2, tb_apc throughput
+   * - A8
+     - The significand width was not settled: F = 24 misses the accuracy
+       target at N = 16 and 32, and a wider F does not fit the 64-bit RAM
+       words that the documents stated.
+     - Major
+     - F = 32, and every RAM word is sized from the format's width.
+     - Every bit-exact run at F = 32, make apc-format-study
+   * - A9
+     - At F = 28, σ² at a tenth of the noise power gives 64.0 dB at N = 32,
+       below the 70 dB target, although COMMIT accepts it.
+     - Major
+     - F = 32 (89.9 dB there).
+     - make apc-format-study
+   * - A10
+     - NEED after a commit refused before its budget check had no defined
+       value.
+     - Minor
+     - NEED is written only when every check before BUDGET passed.
+     - tb_apc_regs
+   * - A11
+     - The interface said both that a refused read counts and that reads
+       have no side effects.
+     - Minor
+     - A refused read counts like any refused access.
+     - tb_apc_regs, tb_apc commit_checks
+   * - A12
+     - The counter timing of output events was not given, and the clamp
+       increment per cycle was misstated.
+     - Minor
+     - Output events count at the end of the cycle after the beat. Up to
+       three FP_SATURATED counts and one clamp per cycle.
+     - tb_apc_regs (increments per cycle); tb_apc checks the output
+       counters' values within a few cycles of their events, not the cycle
+   * - A13
+     - A commit that shortens PRI_CYCLES can leave the last PRI of the old
+       set holding its bank when the second PRI of the new set starts.
+     - Minor
+     - Stated as an outcome: that PRI is dropped and counted.
+     - None (*Flameback-APC interface*, Where requests meet)
+   * - A14
+     - For N < 8 the matched filter runs eight taps per lane, so taps at
+       i >= N left from an earlier set would enter x_0 unless masked.
+     - Minor
+     - The FIR engine zeroes every tap at i >= N (read in the RTL).
+     - None that leaves such taps nonzero
+   * - A15
+     - An APB access held through reset runs after it on the reset
+       registers, so a held COMMIT is refused with RANGE.
+     - Minor
+     - Stated in the interface, as for the pulse-compression engine.
+     - None that holds an access through reset
+   * - A16
+     - FP_SATURATED could count a saturated solved cell once or twice.
+     - Minor
+     - An estimate counts only its own operations.
+     - tb.update
+   * - A17
+     - The acceptance of a PRI start against a bank release, the edges of
+       STATUS bit 4 and the acceptance of a one-beat PRI were not stated.
+     - Minor
+     - Stated in the interface and the microarchitecture.
+     - tb_apc_ingress (releases in the cycle of a start and of a close); the
+       edges of STATUS bit 4 are not checked to the cycle
+   * - A18
+     - Masked lanes of a short last batch read record words past the
+       captured span, which the bank never wrote, so unknown words reached
+       the y row and the solver lanes and their assertions fired.
+     - Minor
+     - The y row is zero past the captured span, in the RTL, the class
+       model and the microarchitecture.
+     - file_case runs from a four-state start, tb.fir
+   * - A19
+     - The count of saturated lag-sum columns did not say whether columns
+       used only by masked lanes count, and the RTL and the model
+       disagreed on short batches.
+     - Minor
+     - Only lag sums that a cell of the window uses count.
+     - tb.fir
