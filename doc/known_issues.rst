@@ -309,3 +309,80 @@ of ``fbk_ram_2p`` and the rounding controls of ``fbk_wave_postpass``
 (``right_q``, ``left_q``, ``half_q``) have no reset. The controls are loaded
 at the start of every pass before any use, and the read row only selects
 data.
+
+Adaptive engine
+---------------
+
+The adaptive engine (``fbk_apc_top``) is built with every unit of its plan
+and runs end to end in ``make test``. No item below is a data corruption, a
+lost record or a hang. Its runs in ``dv/tests/known_failures.txt`` are
+listed there with their reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Reason
+   * - Clock, synthesis
+     - ``make synth-unit UNIT=fbk_apc_top`` gives −202.8 ps before
+       buffering and +0.8 ps by the synthesis estimate of the layout
+       (1,191,666 cells, 666 RAM macros), and the solver alone (``make
+       synth-unit UNIT=fbk_apc_solver``) −195.9 ps and +17.5 ps. The failing
+       paths are the floating-point adders' normalize and round stages in
+       the solver lanes at F = 32: the leading-zero count and shift of a
+       36-bit sum, and the 32-bit round increment, which synthesis builds as
+       a chain. A prefix form of the increment was tried and gave no better
+       figure. The fix left is a sixth adder stage, which lengthens
+       FP_ADD_LAT and so every cycle count of the specification and the
+       budget. The multipliers, reciprocal, square root and output
+       conversion meet before buffering.
+   * - Layout
+     - No unit of the adaptive engine has been laid out, and no routed or
+       synthesized netlist of it has been proved equal to the RTL or run at
+       gate level.
+   * - Coverage and formal
+     - ``make coverage`` and ``make formal`` cover the pulse-compression
+       engine only. The top-level testbench builds under Verilator and
+       passes smoke, commit_checks, reset and corners there, but the
+       assertion ``a_cnt_no_wrap`` of ``fbk_apc_regs`` fires under
+       Verilator alone in the errors test (every register read still
+       matches the model, and the simulator never fires it). That is not
+       explained yet, and no coverage of the adaptive engine is measured.
+   * - Deliberate test bugs
+     - Rows 10 and 17 of ``dv/mutants/apc_mutants.tsv`` survive their tests
+       and are waived as equivalent, with the reason written in the table.
+       Both were shown equivalent by reasoning, not by a proof tool.
+   * - Cross-check cases at F = 32
+     - The five cases that compare the class model with the independent
+       Python rendering clamp and saturate at F = 24 but not at F = 32, so
+       at F = 32 the clamp and saturation counts are checked by the model's
+       self-test and the unit testbenches (forced clamps and overflows), not
+       by the cross-check.
+   * - Timing checked in windows
+     - The top-level testbench checks CNT_SAT, CNT_RECORDS, CNT_CLAMP,
+       CNT_FPSAT and their interrupt bits within a few cycles of their
+       events, and STATUS bits 2 to 4 only when the engine is idle, because
+       the testbench predicts these from the output port. Its random soak
+       runs with PRI_CYCLES at its maximum, so budget refusals come only
+       from commit_checks and budget.
+   * - Untested rules
+     - Taps at i >= N left nonzero from an earlier set (the FIR engine
+       zeroes them, read in the RTL) and an APB access held through a reset
+       are stated in the documents but not run.
+   * - Budget bound
+     - The need overstates the latency by up to about 120 cycles at N = 4,
+       K = 2, L = 1,024, because the wait for a channel's matched filter is
+       bounded loosely.
+   * - Study run time
+     - ``make apc-format-study`` took 8 minutes on an idle machine and 19
+       minutes on a loaded one, outside CI.
+   * - Ingress of the pulse-compression engine
+     - The framing of ``fbk_ingress`` moved into the shared ``fbk_pri_framer``
+       unchanged. The unit layout and routed-netlist proof of
+       ``fbk_ingress`` in the README were made before that move and were not
+       rerun. The pulse-compression tests that exercise ingress and its
+       mutant rows were rerun and pass.
+   * - CI time
+     - The adaptive engine's tests and deliberate test bugs add to CI, so a
+       run of ``.ci/run`` takes longer than the half-hour aim.
