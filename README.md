@@ -8,7 +8,13 @@ per channel record, a product with the conjugate replica spectrum replicated U
 times and scaled by sqrt(U/E_u), and an inverse transform of up to 16,384
 points. One clock, 533 MHz target in ASAP7.
 
-This tree is release 1.0: every feature of the requirements is built, and no
+The repository also holds its adaptive companion, Flameback-APC (top
+`fbk_apc_top`, [below](#adaptive-engine-flameback-apc)), which replaces the
+matched filter inside a host-chosen window of range cells by the reiterative
+MMSE estimator of Blunt and Gerlach. Both tops share the RAM wrappers, the
+FIFO, the reset synchronizer and the PRI framer in `rtl/common`.
+
+The pulse-compression engine is release 1.0: every feature of the requirements is built, and no
 item of [doc/known_issues.rst](doc/known_issues.rst) is a data corruption, a
 lost record or a hang.
 
@@ -63,18 +69,23 @@ Every target not yet met, and every known limit, is listed in
 | [doc/microarchitecture.rst](doc/microarchitecture.rst) | Units and their interfaces |
 | [doc/design_review.rst](doc/design_review.rst) | Review findings and the tests that cover them |
 | [doc/verification.rst](doc/verification.rst) | Testbench, models and test list |
-| [doc/known_issues.rst](doc/known_issues.rst) | Known issues and unmet targets |
+| [doc/known_issues.rst](doc/known_issues.rst) | Known issues and unmet targets, both engines |
+| [doc/apc/specification.rst](doc/apc/specification.rst) | Adaptive engine: arithmetic bit for bit, number-format study, cycle counts, compute budget |
+| [doc/apc/interface.rst](doc/apc/interface.rst) | Adaptive engine: ports, registers, commands, reset |
+| [doc/apc/microarchitecture.rst](doc/apc/microarchitecture.rst) | Adaptive engine: units and their interfaces |
+| [doc/apc/verification.rst](doc/apc/verification.rst) | Adaptive engine: models, testbenches, cases |
 | [tools/README.rst](tools/README.rst) | The team tools and the steps they run |
 | [syn/README.rst](syn/README.rst) | Constraints and flow settings |
 
 ## Build and test
 
 ```
-make lint      # Verilator -Wall and slang on the shipped build
-make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
-make test      # float-model self-tests, unit and top-level tests
+make lint      # Verilator -Wall and slang on both tops
+make elab      # synthesis front end on both tops: no latch, loop, undriven or multiply driven net
+make test      # float-model self-tests, unit and top-level tests of both engines
 make formal    # SymbiYosys proofs at small sizes
-make mutants   # deliberate test bugs, each run against its test
+make mutants   # deliberate test bugs of both engines, each run against its test
+make apc-format-study  # the adaptive engine's number-format study (outside CI)
 make coverage  # line, branch and cover-point coverage of the whole list under Verilator
 make rsqrt-sweep  # every scaled energy of the reciprocal square root (outside CI)
 make synth     # full-design synthesis at the slow corner (outside CI)
@@ -85,6 +96,8 @@ make pnr-top   # layout of the whole engine (outside CI)
 
 CI runs `.ci/run`, which installs the Python packages and runs `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
+Coverage and formal cover the pulse-compression engine only so far (see the
+known issues).
 The simulator, synthesis, the router and the equivalence checker are the
 team's own tools, named only in `tools/`. `make pnr-unit UNIT=fbk_egress` lays
 out one unit, and [syn/README.rst](syn/README.rst) lists the units and their
@@ -168,3 +181,62 @@ gives the details.
 The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
 about 12,500 lines.
+
+## Adaptive engine (Flameback-APC)
+
+`fbk_apc_top` takes the same 256-bit input stream (complex beats only) and,
+for the cells R0 .. R0 + L − 1 of every enabled channel, computes K stages of
+the MMSE estimator of Blunt and Gerlach, "Adaptive pulse compression via MMSE
+estimation" (IEEE Trans. AES, 2006), after the normalized matched filter of
+the tutorial. Each cell's filter is solved by a bordered LDLᴴ elimination in
+a floating-point format with a 32-bit significand. The output is the DPC's
+64-bit format, one cell per beat.
+
+```
+ AXIS in -->| ingress |--> record banks A, B --+--------------------------+
+ 256 bit    | framer  |                       | y                        | y
+                                              v                          v
+                                   +-------------------+   D   +-----------------+  x_k  +--------+
+                                   |   FIR engine      |------>| solver, 32 lanes|------>| update |--+
+                                   | MF, lag sums      |       | LDLH, bordered  |       +--------+  |
+                                   +-------------------+       +-----------------+           |      |
+                                            ^ rho_(k-1)                                      |      |
+                                            +------------- estimate RAM <------- rho_k ------+      |
+                                                                                  x_K * sqrt(E_s)   v
+ APB4 --> registers, set store, scheduler and compute budget --> irq_o         egress --> AXIS out 64 bit
+```
+
+Features:
+
+- N = 4 to 32 taps, K = 0 to 3 stages, α = 1 or 1/2, MMSE or
+  gain-constrained estimates, L = 1 to 1,024 cells, blanking of M samples.
+- Lag sums shared by the cells of a batch instead of outer products, and 32
+  cells solved at once per batch, stage by stage over the enabled channels.
+- Correctly rounded floating point throughout (round to nearest even,
+  saturation counted), with the format's width chosen by a study.
+- A set per record bank, so a commit during processing never reaches a PRI
+  already accepted. COMMIT checks ranges, σ², zero energy and a compute
+  budget built from the exact cycle counts of the schedule.
+- The DPC's framing rules through a shared framer, overrun drops counted per
+  channel, counters for pivot clamps, saturated operations and beats, and an
+  interrupt. The C header is `sw/fbk_apc_regs.h`.
+
+### Measured results
+
+Figures from the simulator at 533 MHz clock cycles, on this tree.
+
+| Target | Measured | Where |
+| --- | --- | --- |
+| Accuracy: error power at least 70 dB below the strongest peak, N 4 to 32, every K, α and GC, scenes up to 60 dB above the noise | 81.1 to 103.9 dB (worst per case); full scale reported, 133.1 dB | `make test`, `file_case` apc_acc_* and apc_fullscale_n16_k2 |
+| Sidelobes, LFM, K = 2, 32 seeds: at most 3 dB above the MF noise floor | −4.22 dB (N = 16), −3.63 dB (N = 32); K = 0 leaves +38.96 and +37.45 dB | `make test`, `file_case` apc_sidelobes_* |
+| Masking: weak target within 1 dB of the truth after K = 2, K = 0 off by more than 3 dB, records within 0.2 dB of the float64 model | −0.094 and −0.108 dB; K = 0 off by +16.20 and +5.79 dB; worst seed 0.0003 dB from the model | `make test`, `file_case` apc_masking_* |
+| Noise at 4 LSB rms, K = 0: within 0.05 dB on the kept-span cells | −0.0068 dB (L = 1,024, window past n_rec) | `make test`, `file_case` apc_noise_n32_k0 |
+| K = 0 against the DPC's MF on the same input | 0.0005 LSB rms on the kept-span cells | `make test`, `file_case` apc_mfpair_n27_k0 with the DPC's file_case 101 |
+| Eight channels, 300 us PRI (159,900 cycles): every PRI within PRI_CYCLES | 0.8636 of PRI_CYCLES at N = 16, K = 2, L = 192; 0.8045 at N = 32, K = 2, L = 32 | `make test`, tb_apc throughput seed 1 |
+| No record dropped under 5% output backpressure | none dropped over 48 PRIs (384 records) at N = 16, K = 2, L = 192 | `make test`, tb_apc throughput seed 2 |
+| Budget: every accepted point within PRI_CYCLES, a point refused one cycle below its need | 12 points, NEED − 1 refused and NEED accepted at each, worst latency 0.9981 of NEED | `make test`, tb_apc budget |
+| Bit-exact against the class model | every output beat of every top-level run; every unit result in the unit benches | `make test` |
+| 30 deliberate test bugs | 28 caught by their tests, 2 waived as equivalent with their reasons | `make mutants` |
+| 533 MHz in ASAP7 | −202.8 ps before buffering, +0.8 ps by the synthesis estimate, the worst on the adders' normalize and round stages at F = 32 | `make synth-unit UNIT=fbk_apc_top` |
+| Size | 1,191,666 cells, 666 RAM macros | `make synth-unit UNIT=fbk_apc_top` |
+
