@@ -2,6 +2,7 @@
 """Run simulator tests from a list and summarize them."""
 import argparse
 import concurrent.futures
+import itertools
 import os
 import re
 import shlex
@@ -110,7 +111,10 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    runs = [run for path in args.list for run in read_list(path)]
+    # Lists are taken in turn, run by run, so that the long runs at the head of
+    # every list start first
+    lists = [read_list(path) for path in args.list]
+    runs = [run for group in itertools.zip_longest(*lists) for run in group if run is not None]
     if args.only:
         runs = [r for r in runs if re.search(args.only, f"{r[1]}.{r[2]}.{r[3]}")]
     if any(r[6] for r in runs) and not args.random_start:
