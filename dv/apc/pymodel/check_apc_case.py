@@ -14,7 +14,9 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "pymodel"))
 
 import apc_exact as ax  # noqa: E402
 import apc_float as af  # noqa: E402
+import check_case as dpc_checker  # noqa: E402
 import fbk_float as ff  # noqa: E402
+from check_case import CaseError, Tally, read_ints, read_lines  # noqa: E402
 
 CHANNELS = 8
 CONFIG_KEYS = ("n", "k", "alpha_half", "gc", "sigma2", "r0", "l", "m", "chmask", "pri_cycles",
@@ -31,65 +33,21 @@ MASK_MISS_DB = 3.0
 MASK_MODEL_DB = 0.2
 NOISE_DB = 0.05
 
-# Pulse-compression engine's accuracy target, used for the bound of the K = 0 comparison
-DPC_ACCURACY_DB = 100.0
-DPC_KEYS = ("nfft_log2", "u_log2", "l_u", "m", "n_rec", "zmf", "ch_mask", "pri_cycles", "num_pri",
-            "backpressure_pct")
-DPC_OPTIONAL = {"real_mode": 0, "gain_table": 0}
-
-
-class CaseError(Exception):
-    pass
-
-
-class Tally:
-    def __init__(self):
-        self.passed = 0
-        self.failed = 0
-
-    def check(self, ok, text):
-        if ok:
-            self.passed += 1
-        else:
-            self.failed += 1
-        print(f"{'PASS' if ok else 'FAIL'}  {text}")
-        return ok
-
 
 def db(x):
     return 10 * math.log10(x) if x > 0 else -math.inf
 
 
-def read_lines(path):
-    if not os.path.isfile(path):
-        raise CaseError(f"missing file {path}")
-    with open(path) as handle:
-        return [(number, line.split()) for number, line in enumerate(handle, 1) if line.strip()]
-
-
-def read_ints(path, width):
-    rows = []
+def read_config(path):
+    config = {}
     for number, words in read_lines(path):
-        try:
-            values = [int(w) for w in words]
-        except ValueError:
-            raise CaseError(f"{path}:{number}: not an integer line") from None
-        if len(values) != width:
-            raise CaseError(f"{path}:{number}: expected {width} fields, found {len(values)}")
-        rows.append(values)
-    return np.array(rows, dtype=np.int64).reshape(-1, width)
-
-
-def read_config(path, keys, optional=None):
-    config = dict(optional or {})
-    for number, words in read_lines(path):
-        if len(words) != 2 or words[0] not in tuple(keys) + tuple(config):
+        if len(words) != 2 or words[0] not in CONFIG_KEYS:
             raise CaseError(f"{path}:{number}: expected 'key value' with a known key")
         try:
             config[words[0]] = int(words[1], 16 if words[0] == "sigma2" else 10)
         except ValueError:
             raise CaseError(f"{path}:{number}: value is not an integer") from None
-    missing = [k for k in keys if k not in config]
+    missing = [k for k in CONFIG_KEYS if k not in config]
     if missing:
         raise CaseError(f"{path}: missing " + ", ".join(missing))
     return config
@@ -125,7 +83,7 @@ class Case:
 
     def __init__(self, folder):
         self.folder = folder
-        c = self.config = read_config(os.path.join(folder, "config.txt"), CONFIG_KEYS)
+        c = self.config = read_config(os.path.join(folder, "config.txt"))
         self.n, self.k, self.cells = c["n"], c["k"], c["l"]
         self.r0, self.m, self.n_rec = c["r0"], c["m"], c["n_rec"]
         self.alpha_half, self.gc = bool(c["alpha_half"]), bool(c["gc"])
@@ -382,7 +340,7 @@ def wait_for_dump(path, own_path, lines):
 
 
 def dpc_case(case, folder):
-    c = read_config(os.path.join(folder, "config.txt"), DPC_KEYS, DPC_OPTIONAL)
+    c = dpc_checker.read_config(os.path.join(folder, "config.txt"))
     if c["u_log2"] != 0 or c["zmf"] != 0 or c["real_mode"] != 0 or c["gain_table"] != 0:
         raise CaseError("the pulse-compression case must run U = 1, the MF window and complex mode")
     if (c["l_u"], c["m"], c["n_rec"], c["ch_mask"], c["num_pri"]) != (
@@ -435,7 +393,7 @@ def dpc_compare(case, values, own_dump, folder, dump_path, tally):
         peak = float(np.max(np.abs(mf)))
         difference = values[row, kept] - dpc_values[row, dpc_bins]
         measured = math.sqrt(float(np.mean(np.abs(difference) ** 2)))
-        bound = (10 ** (-DPC_ACCURACY_DB / 20) * peak * math.sqrt(bins / len(kept))
+        bound = (10 ** (-dpc_checker.ACCURACY_DB / 20) * peak * math.sqrt(bins / len(kept))
                  + rounding * float(np.max(np.abs(exact))) + 2.0 ** -8.5)
         apc_error = math.sqrt(float(np.mean(np.abs(values[row, kept] - exact) ** 2)))
         dpc_error = math.sqrt(float(np.mean(np.abs(dpc_values[row, dpc_bins] - exact) ** 2)))
