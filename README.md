@@ -233,7 +233,7 @@ Figures from the simulator at 533 MHz clock cycles, on this tree.
 | Noise at 4 LSB rms, K = 0: within 0.05 dB on the kept-span cells | −0.0068 dB (L = 1,024, window past n_rec) | `make test`, `file_case` apc_noise_n32_k0 |
 | K = 0 against the DPC's MF on the same input | 0.0005 LSB rms on the kept-span cells | `make test`, `file_case` apc_mfpair_n27_k0 with the DPC's file_case 101 |
 | Eight channels, 300 us PRI (159,900 cycles): every PRI within PRI_CYCLES | 0.8636 of PRI_CYCLES at N = 16, K = 2, L = 192; 0.8045 at N = 32, K = 2, L = 32 | `make test`, tb_apc throughput seed 1 |
-| No record dropped under 5% output backpressure | none dropped over 48 PRIs (384 records) at N = 16, K = 2, L = 192 | `make test`, tb_apc throughput seed 2 |
+| No record dropped over 64 PRIs under 5% output backpressure | none dropped over 64 PRIs (512 records) at N = 16, K = 2, L = 192, worst latency 0.8636 of PRI_CYCLES | `make test`, tb_apc throughput seed 2 |
 | Budget: every accepted point within PRI_CYCLES, a point refused one cycle below its need | 12 points, NEED − 1 refused and NEED accepted at each, worst latency 0.9981 of NEED | `make test`, tb_apc budget |
 | Bit-exact against the class model | every output beat of every top-level run; every unit result in the unit benches | `make test` |
 | 30 deliberate test bugs | 28 caught by their tests, 2 waived as equivalent with their reasons | `make mutants` |
