@@ -79,10 +79,25 @@ def read_unreachable(path):
     return points
 
 
-def read_plan(root):
-    # Every cover point written in the RTL, by file name and point name
+def list_files(path):
+    # Source files of a file list, nested lists expanded
+    files = []
+    with open(path) as handle:
+        for line in handle:
+            text = line.split("//", 1)[0].strip()
+            if not text or text.startswith("+"):
+                continue
+            if text.startswith("-f "):
+                files += list_files(text[3:].strip())
+            elif text not in files:
+                files.append(text)
+    return files
+
+
+def read_plan(rtl_list):
+    # Every cover point written in the RTL of the measured design, by file name and point name
     plan = set()
-    for path in sorted(glob.glob(os.path.join(root, "**", "*.sv"), recursive=True)):
+    for path in list_files(rtl_list):
         with open(path) as handle:
             for line in handle:
                 if "`define" in line:
@@ -217,7 +232,8 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--overrides", required=True)
     parser.add_argument("--unreachable", required=True)
-    parser.add_argument("--rtl", default="rtl", help="folder whose cover points form the plan")
+    parser.add_argument("--rtl-list", default="rtl/fbk.f",
+                        help="file list of the measured design, whose cover points form the plan")
     parser.add_argument("--vlt", default="dv/coverage/coverage.vlt")
     parser.add_argument("--vflags", default="")
     parser.add_argument("--make-flags", default="")
@@ -235,7 +251,7 @@ def main():
     rules = read_exclusions(args.exclude)
     overrides = read_overrides(args.overrides)
     known = read_known(args.known)
-    plan = read_plan(args.rtl)
+    plan = read_plan(args.rtl_list)
     unreachable = read_unreachable(args.unreachable)
     stale = sorted(p for p in unreachable if p not in plan)
     if stale:
@@ -247,7 +263,7 @@ def main():
     if not runs:
         sys.exit("no run found in the list")
     if not plan:
-        sys.exit(f"no cover point found under {args.rtl}")
+        sys.exit(f"no cover point found in the files of {args.rtl_list}")
     for folder in ("data", "logs", "obj"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
     report = []
