@@ -370,6 +370,14 @@ listed there with their reason.
      - Taps at i >= N left nonzero from an earlier set (the FIR engine
        zeroes them, read in the RTL) and an APB access held through a reset
        are stated in the documents but not run.
+   * - Unit ports in reset
+     - The solver's ``cmd_ready_o`` is high in the cycle in which its own
+       reset stage still holds it, so a command offered then would be lost.
+       No unit offers work in that cycle, because all leave reset together,
+       and the unit benches offer work from the cycle after. Under Verilator
+       with a random start state, the FIR engine's assertions
+       ``a_serializer_free`` and ``a_normalized`` fired once on an earlier
+       version of its bench, which was not run again.
    * - Budget bound
      - The need overstates the latency by up to about 120 cycles at N = 4,
        K = 2, L = 1,024, because the wait for a channel's matched filter is

@@ -127,7 +127,7 @@ engine meets in neither of its two layouts.
 | Compute budget rejects what cannot finish in the PRI | every accepted point of a sweep over N_fft, U, channels and mode within PRI_CYCLES (worst 0.957 of it), and refused one cycle below its need | `make test`, budget_latency |
 | Output backpressure held across PRI boundaries | every beat checked, every PRI out whole or counted in CNT_OVERRUN, seeds 1 and 2 | `make test`, stall_headroom |
 | Constrained-random soak of every feature | 5 seeds, 661 PRIs started, 537 accepted, 2,698 records, 56 swaps, 21 aborts, 8 resets in traffic; every beat, register read and counter checked, `irq_o` compared with the model exactly in 9.9 million cycles, every accepted PRI out and every other one counted | `make test`, random_soak |
-| Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 43 of 43 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
+| Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 46 of 46 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
 | 533 MHz in ASAP7 | worst setup slack −7.6 ps by the synthesis estimate (a waveform unit path that meets in the unit's layout), −146.3 ps before buffering | `make synth` |
