@@ -83,6 +83,7 @@ module tb;
     bit        col_sat[DWIN_COLS];
     int        sat_columns;
     int        sat_seen;
+    longint    t_valid;
     longint    t_accept;
     longint    t_full;
     longint    t_last;
@@ -104,6 +105,7 @@ module tb;
       bit sat;
       id = id_i;
       t_full = -1;
+      t_accept = -1;
       job.kind = kind;
       job.tag = rand_tag();
       job.tag.bank = bank[0];
@@ -236,6 +238,19 @@ module tb;
   int timed_lag = 0;
 
   // Testbench state
+  typedef struct {
+    bit valid;
+    int row;
+    int off;
+  } dwin_read_t;
+  fir_job job_queue[$];
+  fir_job offered;
+  fir_job read_job;
+  int read_rows[$];
+  int read_offs[$];
+  int read_errors;
+  dwin_read_t read_line[$];
+  int reads_in_flight = 0;
   int epoch = 0;
   int next_id = 0;
   int next_slot = 0;
@@ -480,23 +495,50 @@ module tb;
     end
     bank_load[jb.bank()]++;
     jobs_sent++;
-    job <= jb.job;
-    job_valid <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (ep != epoch) return;
-    end while (job_ready !== 1'b1);
-    jb.t_accept = cycle;
-    jb.idle_at_accept = (idle === 1'b1);
-    if (ready_mode != 0) jb.ready_dropped = 1'b1;
-    last_progress = cycle;
-    job_valid <= 1'b0;
-    job <= fir_job_t'($urandom);
+    job_queue.push_back(jb);
+    while (jb.t_accept < 0 && ep == epoch) @(posedge clk);
   endtask
+
+  // Job port, from one process: a job waits on the port until it is taken. Handshakes and read
+  // data are sampled in always blocks, because a task that resumes on a clock edge can see the
+  // values after that edge in some simulators.
+
+  // The edge that samples rst_n high after a reset
+  longint release_cycle = 0;
+  logic rst_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rst_seen !== 1'b1) release_cycle = cycle;
+    rst_seen <= rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      offered = null;
+      job_valid <= 1'b0;
+    end else begin
+      if (offered != null && job_valid === 1'b1 && job_ready === 1'b1) begin
+        offered.t_accept = cycle;
+        offered.idle_at_accept = (idle === 1'b1);
+        if (ready_mode != 0) offered.ready_dropped = 1'b1;
+        last_progress = cycle;
+        offered = null;
+      end
+      if (offered == null && job_queue.size() != 0) begin
+        offered = job_queue.pop_front();
+        offered.t_valid = cycle + 1;
+        job <= offered.job;
+        job_valid <= 1'b1;
+      end else if (offered == null) begin
+        job <= fir_job_t'($urandom);
+        job_valid <= 1'b0;
+      end
+    end
+  end
 
   // Solver side: read back every used entry of a full slot, oldest lag job first, then release it
   task automatic read_slot(fir_job jb);
-    int n, s, ep, errors, limit;
+    int n, s, ep, errors;
     int rows[$];
     int offs[$];
     int req_row[$];
@@ -521,54 +563,15 @@ module tb;
       end
     end
 
-    // reads with random gaps; data returns DWIN_RD_LAT cycles after each request
-    begin
-      int pipe_row[$];
-      int pipe_off[$];
-      bit pipe_en[$];
-      for (int i = 0; i < DWIN_RD_LAT; i++) begin
-        pipe_en.push_back(1'b0);
-        pipe_row.push_back(0);
-        pipe_off.push_back(0);
-      end
-      while (req_row.size() != 0 || pipe_en.sum() with (int'(item)) != 0) begin
-        bit en;
-        int row, off;
-        en = req_row.size() != 0 && $urandom_range(0, 4) != 0;
-        row = en ? req_row.pop_front() : 0;
-        off = en ? req_off.pop_front() : 0;
-        dwin_rd <= en;
-        dwin_slot <= s[0];
-        dwin_row <= DWIN_ROW_W'(row);
-        dwin_off <= TAP_W'(off);
-        @(posedge clk);
-        if (ep != epoch) return;
-        pipe_en.push_back(en);
-        pipe_row.push_back(row);
-        pipe_off.push_back(off);
-        en = pipe_en.pop_front();
-        row = pipe_row.pop_front();
-        off = pipe_off.pop_front();
-        if (en) begin
-          case (row)
-            DWIN_ROW_Y: limit = 31 + n;
-            DWIN_ROW_RHO: limit = LANES;
-            default: limit = 31 + n - row;
-          endcase
-          for (int p = 0; p < LANES; p++) begin
-            if (off + p >= limit) continue;
-            entries_checked++;
-            if (!entry_ok(row, dwin_data[p], jb.w[row][off+p])) begin
-              errors++;
-              if (errors <= 4)
-                check(1'b0, $sformatf("%s row %0d column %0d: seen %s, expected %s", jb.name(), row, off + p,
-                                      cfp_str(dwin_data[p]), cfp_str(jb.w[row][off+p])));
-            end
-          end
-        end
-      end
-      dwin_rd <= 1'b0;
-    end
+    // reads with random gaps through the read port below
+    read_job = jb;
+    read_errors = 0;
+    read_rows = req_row;
+    read_offs = req_off;
+    while ((read_rows.size() != 0 || reads_in_flight != 0) && ep == epoch) @(posedge clk);
+    if (ep != epoch) return;
+    errors = read_errors;
+    read_job = null;
     if (errors == 0) checks_passed++;
     else if (errors > 4) check(1'b0, $sformatf("%s: %0d entries differ", jb.name(), errors));
 
@@ -585,9 +588,58 @@ module tb;
     last_progress = cycle;
   endtask
 
-  function automatic bit entry_ok(int row, cfp_t seen, cfp_t want);
-    return seen === want;
-  endfunction
+  // D window read port: the requests of the job being read back, with gaps. The request on the
+  // port at an edge is sampled by the unit there, and its data is on dwin_data_o DWIN_RD_LAT edges later.
+
+
+  always @(posedge clk) begin
+    dwin_read_t rd, back;
+    int n, limit;
+    if (rst_n !== 1'b1) begin
+      read_line.delete();
+      reads_in_flight = 0;
+      dwin_rd <= 1'b0;
+    end else begin
+      rd.valid = (dwin_rd === 1'b1);
+      rd.row = dwin_row;
+      rd.off = dwin_off;
+      read_line.push_back(rd);
+      reads_in_flight += rd.valid;
+      if (read_line.size() > DWIN_RD_LAT) begin
+        back = read_line.pop_front();
+        reads_in_flight -= back.valid;
+        if (back.valid && read_job != null) begin
+          n = read_job.scene.calc.n;
+          case (back.row)
+            DWIN_ROW_Y: limit = 31 + n;
+            DWIN_ROW_RHO: limit = LANES;
+            default: limit = 31 + n - back.row;
+          endcase
+          for (int p = 0; p < LANES; p++) begin
+            if (back.off + p >= limit) continue;
+            entries_checked++;
+            if (dwin_data[p] !== read_job.w[back.row][back.off+p]) begin
+              read_errors++;
+              if (read_errors <= 4)
+                check(1'b0, $sformatf("%s row %0d column %0d: seen %s, expected %s", read_job.name(), back.row,
+                                      back.off + p, cfp_str(dwin_data[p]),
+                                      cfp_str(read_job.w[back.row][back.off+p])));
+            end
+          end
+        end
+      end
+      if (read_job != null && read_rows.size() != 0 && $urandom_range(0, 4) != 0) begin
+        dwin_rd <= 1'b1;
+        dwin_slot <= read_job.job.slot;
+        dwin_row <= DWIN_ROW_W'(read_rows.pop_front());
+        dwin_off <= TAP_W'(read_offs.pop_front());
+      end else begin
+        dwin_rd <= 1'b0;
+        dwin_row <= DWIN_ROW_W'($urandom);
+        dwin_off <= TAP_W'($urandom);
+      end
+    end
+  end
 
   // Lag jobs leave in order once their slot is read back and released
   initial begin
@@ -675,12 +727,14 @@ module tb;
     repeat ($urandom_range(window / 4, window)) @(posedge clk);
     epoch++;
     rst_n <= 1'b0;
-    job_valid <= 1'b0;
-    dwin_rd <= 1'b0;
     dwin_release <= '0;
     @(posedge clk);
     mf_pending.delete();
     lag_pending.delete();
+    job_queue.delete();
+    read_job = null;
+    read_rows.delete();
+    read_offs.delete();
     bank_load = '{0, 0};
     next_slot = 0;
     jobs_sent = jobs_done;
@@ -690,9 +744,14 @@ module tb;
     sat_history.delete();
     bind_bank(0, scene_for(rand_range(N_MIN, N_MAX)), RHO_MODEL);
     jb = new_job(0, ($urandom_range(0, 1)) ? FIR_MF : FIR_LAG, 0, banks[0].ctx_ch[0], 1, 0, 0);
+    // queued before the release, so the port offers it as the unit leaves its reset stage
+    fork
+      send(jb, 1'b1);
+    join_none
     rst_n <= 1'b1;
-    repeat (UNIT_RESET_LATENCY) @(posedge clk);
-    send(jb, 1'b1);
+    while (jb.t_accept < 0) @(posedge clk);
+    check(jb.t_valid - release_cycle == UNIT_RESET_LATENCY,
+          $sformatf("first job after reset offered %0d cycles after the release", jb.t_valid - release_cycle));
     jobs_on(0, 1, 2);
     wait_drained();
   endtask

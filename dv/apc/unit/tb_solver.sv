@@ -209,6 +209,8 @@ module tb;
   );
 
   // Testbench state
+  solver_batch cmd_queue[$];
+  solver_batch offered;
   int epoch = 0;
   int next_id = 0;
   int next_slot = 0;
@@ -491,21 +493,47 @@ module tb;
     unreleased.push_back(bt);
     pending.push_back(bt);
     batches_sent++;
-    cmd <= bt.cmd;
-    cmd_valid <= 1'b1;
-    bt.t_valid = cycle + 1;
-    do begin
-      @(posedge clk);
-      if (ep != epoch) return;
-    end while (cmd_ready !== 1'b1);
-    bt.t_accept = cycle;
-    bt.full_at_accept = (dwin_full[s] === 1'b1);
-    bt.ready_dropped = (ready_mode != 0);
-    accept_timing(bt);
-    last_progress = cycle;
-    cmd_valid <= 1'b0;
-    cmd <= solve_cmd_t'({$urandom, $urandom});
+    cmd_queue.push_back(bt);
+    while (bt.t_accept < 0 && ep == epoch) @(posedge clk);
   endtask
+
+  // The edge that samples rst_n high after a reset
+  longint release_cycle = 0;
+  logic rst_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rst_seen !== 1'b1) release_cycle = cycle;
+    rst_seen <= rst_n;
+  end
+
+  // Command port, from one process: a command waits on the port until it is taken. Handshakes are
+  // sampled here rather than in the tasks, because a task that resumes on a clock edge can see
+  // the values after that edge in some simulators.
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      offered = null;
+      cmd_valid <= 1'b0;
+    end else begin
+      if (offered != null && cmd_valid === 1'b1 && cmd_ready === 1'b1) begin
+        offered.t_accept = cycle;
+        offered.full_at_accept = (dwin_full[offered.cmd.slot] === 1'b1);
+        offered.ready_dropped = (ready_mode != 0);
+        accept_timing(offered);
+        last_progress = cycle;
+        offered = null;
+      end
+      if (offered == null && cmd_queue.size() != 0) begin
+        offered = cmd_queue.pop_front();
+        offered.t_valid = cycle + 1;
+        cmd <= offered.cmd;
+        cmd_valid <= 1'b1;
+      end else if (offered == null) begin
+        cmd <= solve_cmd_t'({$urandom, $urandom, $urandom});
+        cmd_valid <= 1'b0;
+      end
+    end
+  end
 
   // A command that waits with a full slot is accepted T_batch(N) after the one before, never earlier
   function automatic void accept_timing(solver_batch bt);
@@ -603,11 +631,11 @@ module tb;
     repeat ($urandom_range(window / 4, window)) @(posedge clk);
     epoch++;
     rst_n <= 1'b0;
-    cmd_valid <= 1'b0;
     full_from = '{-1, -1};
     @(posedge clk);
     pending.delete();
     unreleased.delete();
+    cmd_queue.delete();
     last_accepted = null;
     slot_owned = '{0, 0};
     bank_load = '{0, 0};
@@ -622,10 +650,16 @@ module tb;
     taps[0] <= sc.taps_word();
     bank_scene[0] = sc;
     bt = new_batch(sc, 0, WIN_SCENE);
+    // queued before the release, so the port offers it as the unit leaves its reset stage
+    fork
+      issue(bt, 1'b1);
+    join_none
     rst_n <= 1'b1;
-    repeat (UNIT_RESET_LATENCY) @(posedge clk);
-    info($sformatf("reset for %0d cycles, released with %s on the port", reset_cycles + 2, bt.name()));
-    issue(bt, 1'b1);
+    while (bt.t_accept < 0) @(posedge clk);
+    info($sformatf("reset for %0d cycles, command offered %0d cycles after the release: %s", reset_cycles + 2,
+                   bt.t_valid - release_cycle, bt.name()));
+    check(bt.t_valid - release_cycle == UNIT_RESET_LATENCY,
+          $sformatf("first command after reset offered %0d cycles after the release", bt.t_valid - release_cycle));
     bt = new_batch(sc, 0, WIN_DOMINANT);
     issue(bt);
     wait_drained();
@@ -638,7 +672,6 @@ module tb;
     checks_passed = 0;
     checks_failed = 0;
     cycle = 0;
-    cmd = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

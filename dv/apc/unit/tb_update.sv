@@ -126,6 +126,7 @@ module tb;
   int verbose = 0;
   upd_item port_item[2];
   bit [NUM_CTX-1:0] ctx_written = '0;
+  longint bank_bound_at[2] = '{0, 0};
 
   function automatic int outstanding();
     return mf_queue.size() + res_queue.size() + out_expected.size() + done_write.size() + done_out.size() +
@@ -238,42 +239,38 @@ module tb;
     end
   end
 
-  // Input drivers: valid held until taken, random gaps
-  task automatic drive_inputs(int src);
+  // Input drivers, one process a port: valid held until taken, random gaps. Handshakes are sampled
+  // here rather than in tasks, because a task that resumes on a clock edge can see the values after
+  // that edge in some simulators.
+  always @(posedge clk) begin
     upd_item it;
-    bit valid, ready;
-    forever begin
-      @(posedge clk);
-      valid = (src == 0) ? mf_valid : res_valid;
-      ready = (src == 0) ? mf_ready : res_ready;
-      if (rst_n !== 1'b1) begin
-        port_item[src] = null;
-        if (src == 0) mf_valid <= 1'b0;
-        else res_valid <= 1'b0;
-        continue;
-      end
-      if (valid === 1'b1 && ready === 1'b1) begin
-        take(port_item[src]);
-        port_item[src] = null;
-      end else if (valid === 1'b1) begin
-        continue;
-      end
+    if (rst_n !== 1'b1) begin
+      port_item[0] = null;
+      mf_valid <= 1'b0;
+    end else if (!(mf_valid === 1'b1 && mf_ready !== 1'b1)) begin
+      if (mf_valid === 1'b1) take(port_item[0]);
       it = null;
-      if (src == 0 && mf_queue.size() != 0 && $urandom_range(0, 99) >= gap_pct) it = mf_queue.pop_front();
-      if (src == 1 && res_queue.size() != 0 && $urandom_range(0, 99) >= gap_pct) it = res_queue.pop_front();
-      port_item[src] = it;
-      if (src == 0) begin
-        mf_valid <= (it != null);
-        mf <= (it != null) ? it.mf : mf_res_t'({$urandom, $urandom, $urandom});
-      end else begin
-        res_valid <= (it != null);
-        res <= (it != null) ? it.res : solve_res_t'({$urandom, $urandom, $urandom, $urandom});
-      end
+      if (mf_queue.size() != 0 && $urandom_range(0, 99) >= gap_pct) it = mf_queue.pop_front();
+      port_item[0] = it;
+      mf_valid <= (it != null);
+      mf <= (it != null) ? it.mf : mf_res_t'({$urandom, $urandom, $urandom, $urandom});
     end
-  endtask
+  end
 
-  initial drive_inputs(0);
-  initial drive_inputs(1);
+  always @(posedge clk) begin
+    upd_item it;
+    if (rst_n !== 1'b1) begin
+      port_item[1] = null;
+      res_valid <= 1'b0;
+    end else if (!(res_valid === 1'b1 && res_ready !== 1'b1)) begin
+      if (res_valid === 1'b1) take(port_item[1]);
+      it = null;
+      if (res_queue.size() != 0 && $urandom_range(0, 99) >= gap_pct) it = res_queue.pop_front();
+      port_item[1] = it;
+      res_valid <= (it != null);
+      res <= (it != null) ? it.res : solve_res_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  end
 
   // Outputs in take order, each once, bit-exact
   logic out_held = 1'b0;
@@ -397,7 +394,9 @@ module tb;
         rd.ctx = rho_ctx;
         rd.pos = rho_pos;
         rd.buffer = buffer_of(rho_bank, rho_stage, rho_pos);
-        rd.known = (rd.pos < EXT_MAX) && shadow_known[rd.ctx][rd.buffer][rd.pos];
+        // a stray read next to a new set of its bank may see either set's window
+        rd.known = (rd.pos < EXT_MAX) && shadow_known[rd.ctx][rd.buffer][rd.pos] &&
+                   cycle > bank_bound_at[rho_bank] + 2;
         rd.word = rd.known ? shadow[rd.ctx][rd.buffer][rd.pos] : FP_ZERO;
       end
       read_line.push_back(rd);
@@ -578,6 +577,7 @@ module tb;
     sc.calc.derive();
     sc.run_mf();
     bank_scene[bank] = sc;
+    bank_bound_at[bank] = cycle;
     set[bank] <= sc.set_word();
     @(posedge clk);
   endtask
