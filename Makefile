@@ -69,9 +69,9 @@ elab-apc:
 # Deliberate test bugs, each applied to a copy of the tree and run against its test
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --ref-cmd '$(MUTANT_REF_CMD)'
+	  --ref-cmd '$(MUTANT_REF_CMD)' --list $(REGRESS) --list $(APC_REGRESS)
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/apc_mutants.tsv --out $(BUILD)/mutants_apc --jobs $(JOBS) \
-	  --ref-cmd '$(MUTANT_REF_CMD)'
+	  --ref-cmd '$(MUTANT_REF_CMD)' --list $(REGRESS) --list $(APC_REGRESS)
 
 clean:
 	rm -rf $(BUILD)

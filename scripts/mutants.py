@@ -132,10 +132,7 @@ def moved(row, line):
     return f" (old text found at line {line})" if line != int(row["line"]) else ""
 
 
-REGRESS_LISTS = ("dv/tests/regress.txt", "dv/apc/tests/regress.txt")
-
-
-def named_runs(row, lists=REGRESS_LISTS):
+def named_runs(row, lists):
     """The runs of the regression lists that a row's test pattern names, in list order."""
     pattern = re.compile(row["test"])
     names = []
@@ -161,7 +158,7 @@ def run_mutant(args, row):
         return row, "refused", str(error)
     if line is None:
         return row, "line is gone", ""
-    names = named_runs(row)
+    names = named_runs(row, args.list)
     if not names:
         return row, "not run", f"no run of the list matches {row['test']}" + moved(row, line)
     for name in names:
@@ -477,6 +474,7 @@ def main():
     r.add_argument("--only", default="")
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     r.add_argument("--ref-cmd", default="", help="elaboration command, {top} and {out} filled in")
+    r.add_argument("--list", required=True, action="append", help="regression list that make test-sim runs")
     n = sub.add_parser("renumber", help="rewrite the line column to the lines found")
     n.add_argument("--table", required=True)
     argv = ["renumber" if a == "--renumber" else a for a in sys.argv[1:]]
