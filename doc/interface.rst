@@ -65,7 +65,8 @@ Beats of a PRI past N_rec              Discarded, not counted
 PRI closed after R < N_rec beats       Record padded with zeros, SHORT counted
 =====================================  =========================================
 
-A dropped PRI still uses its sequence number, so the consumer sees a gap.
+A dropped PRI counts no SHORT_PRI. It still uses its sequence number, so the
+consumer sees a gap.
 
 Output stream
 -------------
@@ -121,7 +122,7 @@ Offset  Name         Acc.  Fields
 0x068   ACT_MODE     RO    Active set, as SH_MODE
 0x06C   ACT_CHMASK   RO    Active set, as SH_CHMASK
 0x070   ACT_WAVE     RO    3..0 log2 N_fft, 5..4 log2 U, 20..6 L_u of the
-                           active slot
+                           active slot. Zero while no slot is active
 0x080   SLOT0_EU_LO  RO    E_u of slot 0, bits 31..0
 0x084   SLOT0_EU_HI  RO    E_u of slot 0, bits 45..32
 0x088   SLOT0_G      RO    17..0 gm, 26..18 eg (signed)
@@ -152,8 +153,8 @@ come from one estimate.
 
 Slot states in STATUS are 0 FREE, 1 COMPUTING, 2 READY, 3 ACTIVE and
 4 RETIRED. CAUSE values are 0 none, 1 PENDING, 2 RANGE, 3 FILL, 4 MASK,
-5 BUDGET, 6 NOT_LOADED, 7 SLOT_BUSY, 8 ZERO_ENERGY, 9 GAIN_LEN, 10 NO_ACTIVE
-and 11 ABORTED.
+5 BUDGET, 6 NOT_LOADED, 7 SLOT_BUSY, 8 ZERO_ENERGY, 9 GAIN_LEN and
+10 NO_ACTIVE.
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -194,47 +195,66 @@ one-beat short PRI counts its second SHORT_PRI at edge t + 3.
 Commands
 ~~~~~~~~
 
-A write to CMD is an access that can take several cycles. For a commit,
-PREADY stays low until every table burst already accepted has had its B
-response, and AWREADY stays low meanwhile so that no new burst starts. The
-checks of *Flameback-DPC specification*, section Configuration, then run on
-the shadow set, with N_fft, U and L_u taken from the shadow slot fields for a
-waveform commit and from the active slot for a register commit. A refused
-commit completes with PSLVERR and latches its cause. When several checks fail,
-CAUSE reports the first in this order: PENDING, then NO_ACTIVE (register
-commit) or SLOT_BUSY (waveform commit), RANGE, FILL, MASK, BUDGET, NOT_LOADED,
-GAIN_LEN. ABORT with nothing pending completes without error and does
-nothing.
+A write to CMD is an access that can take several cycles. With no table burst
+outstanding, PREADY is high in access cycle 12 of a COMMIT and in access cycle
+3 of an ABORT, which takes effect at the edge before its completion, as a
+commit does. For a commit, PREADY stays low until every table burst already
+accepted has had its B response, and AWREADY stays low meanwhile so that no
+new burst starts. The checks of *Flameback-DPC specification*, section
+Configuration, then run on the shadow set, with N_fft, U and L_u taken from
+the shadow slot fields for a waveform commit and from the active slot for a
+register commit. A refused commit completes with PSLVERR and latches its
+cause. When several checks fail, CAUSE reports the first in this order:
+PENDING, then NO_ACTIVE (register commit) or SLOT_BUSY (waveform commit),
+RANGE, FILL, MASK, BUDGET, NOT_LOADED, GAIN_LEN. ABORT leaves CAUSE unchanged,
+and with nothing pending it completes without error and does nothing.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-====================================  ==========================================
-Requests                              Outcome
-====================================  ==========================================
-COMMIT while a commit is pending      Refused, PENDING
-COMMIT while a table burst runs       Waits for the burst's B response, then
-                                      runs its checks
-Table burst while COMMIT waits        AWREADY low until the COMMIT completes
-Table burst to a slot not FREE        Refused whole at AW, SLVERR, W beats
-                                      taken and discarded
-Waveform commit without the replica   Refused, NOT_LOADED
-loaded up to L_u
-SH_NFFT, SH_U, SH_LU write while the  Refused with PSLVERR, counted
-shadow slot is not FREE
-Shadow register write after COMMIT    Affects only the next COMMIT
-PRI start with a READY slot           Slot ACTIVE, pending set active, old slot
-                                      RETIRED, SWAP_DONE. The PRI uses the new
-                                      set
-ABORT during a waveform frame         Slot stays COMPUTING until the frame has
-                                      left the inverse, write-back suppressed,
-                                      then FREE
-Record of a RETIRED slot in flight    Finishes with its own configuration. The
-                                      slot is FREE after the last such record
-ABORT in the cycle of a PRI start     The swap happens, the ABORT does nothing
-that swaps
-ABORT as a computation ends           The slot returns to FREE
-====================================  ==========================================
++--------------------------------------+--------------------------------------------+
+| Requests                             | Outcome                                    |
++======================================+============================================+
+| COMMIT while a commit is pending     | Refused, PENDING                           |
++--------------------------------------+--------------------------------------------+
+| COMMIT while a table burst runs      | Waits for the burst's B response, then     |
+|                                      | runs its checks                            |
++--------------------------------------+--------------------------------------------+
+| Table burst while COMMIT waits       | AWREADY low until the COMMIT completes     |
++--------------------------------------+--------------------------------------------+
+| Table burst to a slot not FREE       | Refused whole at AW, SLVERR, W beats taken |
+|                                      | and discarded                              |
++--------------------------------------+--------------------------------------------+
+| Waveform commit without the replica  | Refused, NOT_LOADED                        |
+| loaded up to L_u                     |                                            |
++--------------------------------------+--------------------------------------------+
+| SH_NFFT, SH_U, SH_LU write while the | Refused with PSLVERR, counted              |
+| shadow slot is not FREE              |                                            |
++--------------------------------------+--------------------------------------------+
+| Shadow register write after COMMIT   | Affects only the next COMMIT               |
++--------------------------------------+--------------------------------------------+
+| PRI start with a READY slot          | Slot ACTIVE, pending set active, old slot  |
+|                                      | RETIRED, SWAP_DONE. The PRI uses the new   |
+|                                      | set                                        |
++--------------------------------------+--------------------------------------------+
+| Register commit completing in cycle  | The PRI runs on the new set when           |
+| c and a PRI start with its TUSER     | t >= c − 1, on the previous set when       |
+| beat in cycle t                      | t <= c − 2                                 |
++--------------------------------------+--------------------------------------------+
+| ABORT during a waveform frame        | Slot stays COMPUTING until the frame has   |
+|                                      | left the inverse, write-back suppressed,   |
+|                                      | then FREE                                  |
++--------------------------------------+--------------------------------------------+
+| Record of a RETIRED slot in flight   | Finishes with its own configuration. The   |
+|                                      | slot is FREE after the last such record    |
++--------------------------------------+--------------------------------------------+
+| ABORT completing in cycle t + 1 or   | The ABORT cancels the pending set, the PRI |
+| earlier, TUSER beat in cycle t       | runs on the old one                        |
++--------------------------------------+--------------------------------------------+
+| ABORT completing in t + 2 or later   | The swap is made, the ABORT does nothing   |
++--------------------------------------+--------------------------------------------+
+| ABORT as a computation ends          | The slot returns to FREE                   |
++--------------------------------------+--------------------------------------------+
 
 Swap and status timing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -325,12 +345,15 @@ cleared. WLAST is checked on refused bursts too.
 
 Every burst that ends with SLVERR, whatever the reason, counts once in
 CNT_REFUSED and raises REFUSED_WRITE. A WLAST fault also counts in CNT_WLAST
-and raises WLAST. The table port takes one burst at a time, and a replica beat
-occupies it for two cycles and a gain beat for four.
+and raises WLAST. The table port takes one burst at a time. A written replica
+beat occupies it for two cycles and a written gain beat for four. A beat that
+is not written (refused burst, partial strobes, after a WLAST fault) is taken
+in one cycle.
 
-The loaded length of each table counts the entries written contiguously from
-entry 0. It is cleared when the slot becomes FREE, and a burst that ends with
-OKAY and starts at or below it extends it to the burst's end.
+Each table of the slot has a loaded length in entries. It is cleared when the
+slot becomes FREE, and a burst that ends with OKAY and starts at or below it
+extends it to the burst's end. A burst with a partial-strobe beat leaves both
+loaded lengths unchanged.
 
 Reset
 -----

@@ -314,7 +314,7 @@ shadow slot through the table port. A waveform commit then runs four steps.
 1. **Pre-pass.** ``E_u = Σ (Re α² + Im α²)`` over the L_u samples, exact in 46
    bits. The frame bounds are ``PB_w = max_n |x[n]|₁`` and
    ``SB_w = Σ_n |x[n]|₁`` for the frame input x below. E_u = 0 refuses the
-   commit and returns the slot to FREE.
+   commit, drops its pending set and returns the slot to FREE.
 2. **Reciprocal square root.** ``g = sqrt(U / E_u)`` as ``gm · 2^eg``, with
    2^17 <= gm < 2^18. eg is the integer for which 2^17 <= g·2^(−eg) < 2^18, and
    gm is g·2^(−eg) rounded to nearest, ties up: the largest integer with
@@ -444,9 +444,11 @@ channel frame of a PRI, back to back with it, and only when no channel frame is
 ready there. Starting anywhere later in the idle gap would let it begin just
 before the next PRI's first channel frame and delay that PRI by the whole
 frame. A frame that has waited 2·PRI_CYCLES starts at the next frame boundary
-regardless, which bounds the wait under overload and when no PRIs arrive.
-Before the first record after reset the wait limit is zero, so the first
-waveform commit starts its frame at once.
+regardless, which bounds the wait under overload and when no PRIs arrive. The
+wait is counted in cycles in which output backpressure does not stall the
+inverse transform, against PRI_CYCLES of the last record that entered the
+spectral multiplier. Before the first record after reset the wait limit is
+zero, so the first waveform commit starts its frame at once.
 
 Reset
 -----

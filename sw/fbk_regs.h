@@ -98,7 +98,6 @@
 #define FBK_CAUSE_ZERO_ENERGY  8u
 #define FBK_CAUSE_GAIN_LEN     9u
 #define FBK_CAUSE_NO_ACTIVE    10u
-#define FBK_CAUSE_ABORTED      11u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define FBK_IRQ_DROP_OVERRUN    (1u << 0)

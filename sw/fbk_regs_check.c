@@ -27,7 +27,7 @@ static_assert(FBK_NOISE_CNT_MASK == FBK_GATE_MASK, "NOISE_CNT field");
 static_assert(FBK_ID_VALUE == 0x46424B01u, "ID value");
 static_assert(FBK_STATUS_SLOT_SHIFT(1) == FBK_STATUS_SLOT1_SHIFT, "slot state field");
 static_assert(FBK_IRQ_ALL == (FBK_IRQ_NOISE_READY << 1) - 1u, "IRQ bits");
-static_assert(FBK_CAUSE_ABORTED <= FBK_CAUSE_FIELD_MASK, "CAUSE field");
+static_assert(FBK_CAUSE_NO_ACTIVE <= FBK_CAUSE_FIELD_MASK, "CAUSE field");
 static_assert(FBK_SET(FBK_WAVE_LU, FBK_LU_MASK) == 0x1FFFC0u, "ACT_WAVE L_u field");
 static_assert(FBK_GET(0x04000000u, FBK_G_EXP) == 0x100u, "SLOTx_G exponent sign bit");
 
