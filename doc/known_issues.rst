@@ -22,10 +22,15 @@ Targets and limits
    * - Item
      - Reason
    * - Accuracy, noise only at 4 LSB
-     - The output format's 8 fractional bits alone put the error 80.8 dB
-       below the strongest peak of a 4 LSB rms noise record, so the 100 dB
-       accuracy target cannot be met for such records and is not scored for
-       them (file_case noise_mf_u1). Every other accuracy case meets it.
+     - The output format's 8 fractional bits alone put the error of a
+       record of 4 LSB rms noise 78.8 to 81.7 dB below the record's own
+       strongest peak, over the 48 records of the three noise cases
+       (``make test-sim``, file_case noise_mf_u1, noise_zmf_u1 and
+       noise_umf_u8). The rounding error is fixed while the peak of a noise
+       record varies, so records of other sizes and seeds can fall outside
+       that range. The 100 dB accuracy target therefore cannot be met for
+       such records and is not scored for them. Every other accuracy case
+       meets it.
    * - Synthesis timing before buffering
      - ``make synth`` on the RTL of this tree gives a worst setup slack of
        −7.6 ps by the synthesis tool's estimate of the layout, on a path

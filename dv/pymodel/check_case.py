@@ -302,6 +302,8 @@ def score(folder, dump_path, tally):
     elif mode == "info":
         print(f"  accuracy not scored, because the output rounding alone is at {floor_db:.1f} dB "
               f"against a target of -{ACCURACY_DB:.0f} dB")
+        margins = record_margins(model, error, reference, scored)
+        print(f"  records {margins.min():.1f} to {margins.max():.1f} dB below their own peaks")
     elif mode == "record":
         record_accuracy(model, error, reference, scored, floor, tally)
 
@@ -316,14 +318,22 @@ def score(folder, dump_path, tally):
     return model, values, reference
 
 
+def record_margins(model, error, reference, scored):
+    """Error power of every record below its own strongest peak, in dB."""
+    width = model.last - model.first
+    count = len(list(model.records()))
+    per_record = error.reshape(count, width)
+    counts = scored.reshape(count, width).sum(axis=1)
+    peaks = (np.abs(reference.reshape(count, width)) ** 2).max(axis=1)
+    return np.array([db(peaks[r]) - db(per_record[r].sum() / counts[r]) for r in range(count)])
+
+
 def record_accuracy(model, error, reference, scored, floor, tally):
     """Every record against its own strongest peak, reported per PRI."""
     width = model.last - model.first
     records = list(model.records())
-    per_record = error.reshape(len(records), width)
-    counts = scored.reshape(len(records), width).sum(axis=1)
     peaks = (np.abs(reference.reshape(len(records), width)) ** 2).max(axis=1)
-    margins = np.array([db(peaks[r]) - db(per_record[r].sum() / counts[r]) for r in range(len(records))])
+    margins = record_margins(model, error, reference, scored)
     floors = np.array([db(peaks[r]) - db(floor) for r in range(len(records))])
     possible = floors >= ACCURACY_DB
     for pri in range(len(model.pris)):
