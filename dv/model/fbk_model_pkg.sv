@@ -1323,7 +1323,6 @@ package fbk_model_pkg;
           end else if (slot_state[s] == SLOT_COMPUTING) begin
             // The computation may have finished just before the ABORT, so SHADOW_READY is open until read.
             slot_aborted[s] = 1'b1;
-            cause_future.push_back(CAUSE_ABORTED);
             if (slot_calc[s] != null && slot_calc[s].energy != 0 && !ready_irq_taken)
               irq_unknown[IRQ_SHADOW_READY] = 1'b1;
           end
@@ -1409,7 +1408,6 @@ package fbk_model_pkg;
         if (pend_valid && pend_wave && pend_slot == s) pend_valid = 1'b0;
         if (slot_aborted[s]) begin
           now = cause_cands;
-          now.push_back(CAUSE_ABORTED);
         end else begin
           now.push_back(CAUSE_ZERO_ENERGY);
           if (!refuse_irq_taken) irq_val[IRQ_COMMIT_REFUSE] = 1'b1;
