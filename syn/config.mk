@@ -43,6 +43,13 @@ export MACRO_PLACE_HALO ?= 10 10
 # Macro pin edges midway between the routing tracks, see the script
 export POST_MACRO_PLACE_TCL = $(FBK_ROOT)/syn/macro_snap.tcl
 
+# The register files of the inverse transform's headers and of the egress
+# FIFO also need the tracks of the layer above their pins lined up, see the
+# script.
+ifneq ($(filter fbk_inv fbk_egress,$(DESIGN_NAME)),)
+  export FBK_SNAP_ABOVE = 1
+endif
+
 # Setup margin of the waveform unit
 # Its clock reaches the flops about 550 ps late at WC, so every input path
 # needs that much delay for hold, and the hold buffers share nets with the

@@ -40,6 +40,37 @@ proc layer_below {tech layer} {
   return ""
 }
 
+# Routing layer above a layer, or none
+proc layer_above {tech layer} {
+  set level [$layer getRoutingLevel]
+  foreach candidate [$tech getLayers] {
+    if {[$candidate getType] eq "ROUTING" && [$candidate getRoutingLevel] == $level + 1} {
+      return $candidate
+    }
+  }
+  return ""
+}
+
+# Distance from a pin edge into the macro to the first track of a grid
+proc inside_track {edge side origin pitch} {
+  if {$side eq "left"} {
+    set inside [expr {($origin - $edge) % $pitch}]
+  } else {
+    set inside [expr {($edge - $origin) % $pitch}]
+  }
+  return $inside
+}
+
+# With FBK_SNAP_ABOVE set, the layer above the pins is lined up as well.
+# In fbk_inv two register files with a track of that layer 9 nm inside the
+# pin edge, over the 24 nm pins, kept about 230 router violations each, on
+# wires that ran into the macro's power straps 48 nm inside. A third, with
+# the tracks 3 nm outside and 45 nm inside, routed clean. The two of
+# fbk_egress, with a track 3 nm inside, kept 565 between them. Among the
+# positions that keep the pin edge midway between the tracks below, we take
+# the one whose first track of the layer above lies farthest inside the edge.
+set snap_above [expr {[info exists ::env(FBK_SNAP_ABOVE)] && $::env(FBK_SNAP_ABOVE)}]
+
 set moved 0
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
@@ -97,6 +128,25 @@ foreach inst [$block getInsts] {
   }
   if {$wanted > $pitch / 2} {
     set wanted [expr {$wanted - $pitch}]
+  }
+
+  # Track of the layer above, farthest inside the edge
+  set above [layer_above $tech $layer]
+  set above_tracks [expr {$above eq "" ? {} : [vertical_tracks $block $above]}]
+  if {$snap_above && $above_tracks ne {}} {
+    lassign $above_tracks above_origin above_pitch
+    set best $wanted
+    set best_inside [inside_track [expr {$edge + $wanted}] $side $above_origin $above_pitch]
+    for {set step 1} {$step * $pitch < 2 * $above_pitch} {incr step} {
+      foreach shift [list [expr {$wanted + $step * $pitch}] [expr {$wanted - $step * $pitch}]] {
+        set inside [inside_track [expr {$edge + $shift}] $side $above_origin $above_pitch]
+        if {$inside > $best_inside || ($inside == $best_inside && abs($shift) < abs($best))} {
+          set best $shift
+          set best_inside $inside
+        }
+      }
+    }
+    set wanted $best
   }
   if {$wanted == 0} {
     continue
