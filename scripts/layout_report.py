@@ -29,6 +29,7 @@ SUMMARY_LINES = {
     "clock": re.compile(rf"clock (\S+) period ({NUMBER})"),
     "corner": re.compile(rf"corner (\S+) setup ({NUMBER}) hold ({NUMBER})"),
     "reset": re.compile(rf"reset (\S+) recovery ({NUMBER}|none) removal ({NUMBER}|none)"),
+    "reference": re.compile(rf"reference (\S+) late ({NUMBER}) early ({NUMBER})"),
     "nets": re.compile(r"nets (\d+) routed (\d+)"),
     "cells": re.compile(r"cells logic (\d+) macro (\d+) physical (\d+)"),
     "area": re.compile(rf"area logic ({NUMBER}) macro ({NUMBER}) core ({NUMBER}) die ({NUMBER})"),
@@ -131,6 +132,8 @@ def read_run(run: Path, top: str, period: float) -> dict:
         "drc": drc,
         "corner": summary["corner"],
         "reset": summary["reset"],
+        "reference": (summary["reference"][0], float(summary["reference"][1]),
+                      float(summary["reference"][2])),
         "cells": (logic, macros, physical),
         "area": tuple(float(value) for value in summary["area"]),
         "times": times,
@@ -167,6 +170,8 @@ def print_unit(result: dict) -> None:
         recovery, removal = result["reset"][corner]
         print(f"slack at {corner} (ps)        setup {setup:.1f}, hold {hold:.1f}, "
               f"recovery {recovery:.1f}, removal {removal:.1f}")
+    pin, late, early = result["reference"]
+    print(f"port clock (ps)         {late:.1f} late, {early:.1f} early, at {pin}")
     print(f"cells                   {logic} logic, {macros} macros, {physical} fill and tap")
     print(f"area (um^2)             {logic_area:.1f} cells, {macro_area:.1f} macros, "
           f"core {core_area:.1f}, die {die_area:.1f}")
@@ -179,7 +184,7 @@ def print_unit(result: dict) -> None:
 # then fails as a whole.
 TABLE_HEADER = (
     "| Unit | WC setup / hold | BC setup / hold | WC recovery / removal "
-    "| BC recovery / removal | Cells | Macros | Area, cells + macros "
+    "| BC recovery / removal | Port clock WC / BC | Cells | Macros | Area, cells + macros "
     "| Nets routed, DRC | Time | Equivalence | Result | Target |"
 )
 
@@ -212,6 +217,7 @@ def table_row(result: dict) -> tuple[str, bool]:
         slack_pair(result["corner"]["BC"]),
         slack_pair(result["reset"]["WC"]),
         slack_pair(result["reset"]["BC"]),
+        slack_pair(result["reference"][1:]),
         f"{logic:,}",
         f"{macros}",
         area,
@@ -233,7 +239,7 @@ def print_table(runs: list[Path], period: float) -> int:
         try:
             row, passed = table_row(read_run(run, top, period))
         except (ReportError, OSError, ValueError) as error:
-            row, passed = f"| `{top}` |" + " |" * 10 + f" no report: {error} | `make pnr-unit UNIT={top}` |", False
+            row, passed = f"| `{top}` |" + " |" * 11 + f" no report: {error} | `make pnr-unit UNIT={top}` |", False
             status = 2
         print(row)
         if not passed and not status:

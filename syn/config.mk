@@ -50,16 +50,6 @@ ifneq ($(filter fbk_inv fbk_egress,$(DESIGN_NAME)),)
   export FBK_SNAP_ABOVE = 1
 endif
 
-# Setup margin of the waveform unit
-# Its clock reaches the flops about 550 ps late at WC, so every input path
-# needs that much delay for hold, and the hold buffers share nets with the
-# long table-port enables. With no margin the repair left 3.8 ps of setup
-# slack after the clock tree, and the routed wires then cost 27 ps. A margin
-# of 60 ps keeps both repairs that far from the limit.
-ifeq ($(DESIGN_NAME),fbk_wave)
-  export SETUP_SLACK_MARGIN = 60
-endif
-
 # Whole engine
 # The top holds about 295,000 cells and 332 macros. Its core is drawn larger
 # and less dense than a unit's, to leave channels between the macro columns,
@@ -69,11 +59,6 @@ ifeq ($(DESIGN_NAME),fbk_top)
   export PLACE_DENSITY     = 0.55
   export MACRO_PLACE_HALO  = 12 12
   export GLOBAL_ROUTE_ARGS = -congestion_iterations 50 -congestion_report_iter_step 5 -verbose
-  # In the first layout the clock tree's latency after global route was
-  # estimated about 170 ps later at WC than the routed tree gave, so input
-  # paths padded for hold at BC lost 176 ps of setup after the last repair.
-  # The margin keeps that much setup slack on the estimate.
-  export SETUP_SLACK_MARGIN = 200
 endif
 
 # Summary of the finished layout for the report reader

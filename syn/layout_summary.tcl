@@ -35,6 +35,19 @@ foreach corner $::env(CORNERS) {
   puts $summary "reset $corner recovery [lindex $slacks 0] removal [lindex $slacks 1]"
 }
 
+# Clock at the reference flop
+# The port delays count from the clock's arrival at the block's own reset
+# flop, so the latest and earliest arrival of its rising edge over the
+# corners are the insertion delays that the port budgets assume.
+set reference [get_pins -quiet -regexp {u_rst_(stage|sync)\.g_stage\[[0-9]\]\.u_flop/CLK}]
+if {[llength $reference] == 0} {
+  puts $summary "reference none"
+} else {
+  set reference [lindex $reference end]
+  puts $summary [format "reference %s late %.1f early %.1f" [get_full_name $reference] \
+    [get_property $reference arrival_max_rise] [get_property $reference arrival_min_rise]]
+}
+
 # Routed nets
 # A signal net with two or more pins needs a wire. Power and ground are
 # left to the grid.
