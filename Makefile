@@ -27,15 +27,22 @@ APC_REGRESS := dv/apc/tests/regress.txt
 
 all: lint test elab
 
-# Verilator -Wall and slang on the shipped build. SYNCASYNCNET is waived because
-# every assertion's disable iff reads the asynchronous reset net, which Verilator
-# counts as a synchronous use although no logic is built from it.
+# Verilator -Wall and slang on the shipped build. With assertions in, the
+# assertions' disable iff samples a reset net, as do a_release_in_order,
+# a_tready_high and a_ready_in_reset_low in their properties, and Verilator
+# reports each such net as SYNCASYNCNET. The -Wall run waives that warning,
+# and a second run per top checks it alone with the assertions compiled out,
+# so a register that samples a reset net fails lint.
+RESET_LINT := --lint-only -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET +define+FBK_NO_ASSERT
+
 lint: lint-apc
 	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) -f $(RTL_F) -f $(MODELS)
+	verilator $(RESET_LINT) --top-module $(TOP) -f $(RTL_F) -f $(MODELS)
 	slang --top $(TOP) -f $(RTL_F) -f $(MODELS) --error-limit 50
 
 lint-apc:
 	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(APC_TOP) -f $(APC_F) -f $(MODELS)
+	verilator $(RESET_LINT) --top-module $(APC_TOP) -f $(APC_F) -f $(MODELS)
 	slang --top $(APC_TOP) -f $(APC_F) -f $(MODELS) --error-limit 50
 
 # Unit and top-level tests under the simulator, then the float-model self-tests

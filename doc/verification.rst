@@ -333,6 +333,26 @@ cycles of each run, and 16 COMMIT_REFUSED rises fell in compared cycles.
 ``make test-sim`` ran all five in 4 min 30 s with 2 jobs, build included, on
 a machine shared with other jobs.
 
+Lint
+----
+
+``make lint`` runs Verilator with ``-Wall`` and slang on both tops. With
+assertions in, the disable iff of the assertions samples a reset net, as do
+the properties of ``a_release_in_order``, ``a_tready_high`` and
+``a_ready_in_reset_low``, and Verilator reports such a net as SYNCASYNCNET.
+The ``-Wall`` runs therefore waive that warning, and a second Verilator run
+per top compiles the assertions out (``FBK_NO_ASSERT``) and checks it alone,
+so a register that samples a reset net on the clock alone fails lint. The one
+waiver in ``rtl/`` is the shift of the two-stage synchronizer in
+``fbk_rst_sync``, whose first stage is data for the stage that drives the
+reset.
+
+Verilator keeps only the first synchronous read that it meets on each net, so
+the waiver would also hide a later read of the top-level reset if Verilator
+met the shift first. Verilator does not look at combinational logic either,
+so a reset that gates TREADY, AWREADY or the FIFO's RAM enables is not
+checked.
+
 Coverage
 --------
 

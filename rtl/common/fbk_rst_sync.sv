@@ -45,7 +45,11 @@ module fbk_rst_sync #(
   if (STAGES > 1) begin : g_chain
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) sync_q <= '0;
+      // Every stage but the last is data for the next, and only the last drives
+      // the reset net. Lint takes the vector for one net and flags this shift.
+      /* verilator lint_off SYNCASYNCNET */
       else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      /* verilator lint_on SYNCASYNCNET */
     end
 
     `FBK_ASSERT(a_release_in_order, rst_no |-> sync_q[STAGES-2], clk_i, rst_ni)

@@ -5,9 +5,6 @@
 // oldest closed PRI next.
 `include "fbk_assert.svh"
 
-// The assertions sample rst_n in their disable condition and TREADY follows
-// it, which lint takes for synchronous use of an asynchronous reset.
-/* verilator lint_off SYNCASYNCNET */
 module fbk_ingress
   import fbk_pkg::*;
 (
@@ -51,7 +48,6 @@ module fbk_ingress
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
-  /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned BANK_DEPTH = FWD_MAX_N;

@@ -8,11 +8,7 @@ module fbk_rsqrt
   import fbk_pkg::*;
 (
     input  logic                         clk_i,
-    // The assertions sample rst_ni in their disable condition, which lint
-    // takes for synchronous use of an async reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                         start_i,
     input  logic          [ENERGY_W-1:0] energy_i,
     input  logic          [         1:0] u_log2_i,

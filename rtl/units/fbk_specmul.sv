@@ -6,9 +6,6 @@
 // mantissa rounding. The waveform frame uses the same pipeline with Y = 2^6.
 `include "fbk_assert.svh"
 
-// The assertions sample rst_n in their disable condition, which lint takes
-// for synchronous use of an asynchronous reset.
-/* verilator lint_off SYNCASYNCNET */
 module fbk_specmul
   import fbk_pkg::*;
 (
@@ -77,7 +74,6 @@ module fbk_specmul
     if (!rst_n) adv_q <= '0;
     else adv_q <= {ADV_LEAVES{adv_i}};
   end
-  /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned SH_W = 7;
   localparam int unsigned AMT_W = 7;

@@ -9,9 +9,7 @@ module fbk_tbl_port
     input  logic                           clk_i,
     // AWREADY is gated by the synchronized reset, so it is low in reset and
     // can be high in the first cycle after it
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                           rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // AXI4 write
     input  logic        [             3:0] s_axi_awid_i,
     input  logic        [            31:0] s_axi_awaddr_i,

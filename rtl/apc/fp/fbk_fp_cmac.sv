@@ -7,11 +7,7 @@ module fbk_fp_cmac
   import fbk_apc_pkg::*;
 (
     input  logic clk_i,
-    // The assertions sample rst_ni in their disable condition, which lint
-    // takes for synchronous use of an async reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic valid_i,
     input  logic sub_i,
     input  logic real_i,

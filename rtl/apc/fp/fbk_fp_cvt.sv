@@ -7,11 +7,7 @@ module fbk_fp_cvt
     parameter int unsigned IN_W = 48
 ) (
     input  logic                   clk_i,
-    // The assertions sample rst_ni in their disable condition, which lint
-    // takes for synchronous use of an async reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                   valid_i,
     input  logic signed [IN_W-1:0] int_i,
     output logic                   valid_o,
