@@ -45,13 +45,40 @@ lint-apc:
 	verilator $(RESET_LINT) --top-module $(APC_TOP) -f $(APC_F) -f $(MODELS)
 	slang --top $(APC_TOP) -f $(APC_F) -f $(MODELS) --error-limit 50
 
-# Unit and top-level tests under the simulator, then the float-model self-tests
-test: test-py test-sim
+# Unit and top-level tests under the simulator, then the float-model self-tests and the
+# adaptive engine's overrun drops under Verilator
+test: test-py test-sim test-apc-vlt
 
 test-sim:
 	$(PYTHON) dv/run_tests.py --list $(REGRESS) --list $(APC_REGRESS) --known $(KNOWN) \
 	  --sim "$(SIM_CMD)" --seed-opt=$(SIM_SEED_OPT) --top-opt=$(SIM_TOP_OPT) \
 	  --cache-opt=$(SIM_CACHE_OPT) --random-start="$(SIM_RANDOM_START)" --out $(BUILD)/test --jobs $(JOBS) --timeout 2400 $(if $(ONLY),--only '$(ONLY)')
+
+# Overrun drops of the adaptive engine under Verilator with assertions on, with the coverage
+# flow's optimisation and split options. The build took 17 to 21 minutes on two jobs. Below
+# its error limit a Verilator run exits 0 after a failed assertion, so a run also fails on any
+# %Error line of its log.
+APC_VLT_DIR   := $(BUILD)/apc_vlt
+APC_VLT_TESTS := overrun_drop overrun_drop_pending
+APC_VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+                 --output-groups 0 --output-split 4000 --output-split-cfuncs 1000
+
+.PHONY: test-apc-vlt
+
+test-apc-vlt:
+	verilator $(APC_VLT_FLAGS) --top-module tb_apc -f dv/apc/tb/tb_apc.f -Mdir $(APC_VLT_DIR) -o Vtb_apc \
+	  -j $(JOBS) --build-jobs $(JOBS) -MAKEFLAGS "$(COV_MAKE)"
+	@fail=0; for test in $(APC_VLT_TESTS); do \
+	  log=$(APC_VLT_DIR)/$$test.log; \
+	  timeout 1800 $(APC_VLT_DIR)/Vtb_apc +TEST=$$test +verilator+seed+1 +verilator+rand+reset+2 +verilator+error+limit+100 \
+	    > $$log 2>&1; code=$$?; \
+	  if [ $$code -eq 0 ] && ! grep -q '%Error' $$log && \
+	     grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 | grep -q ' 0 failed$$'; then \
+	    echo "pass  $$test"; \
+	  else \
+	    echo "FAIL  $$test, exit $$code ($$log)"; grep -E '%Error|%Fatal|FAIL' $$log | head -n 20; fail=1; \
+	  fi; \
+	done; exit $$fail
 
 # Every scaled energy of the reciprocal square root, a long run outside the regression
 rsqrt-sweep:

@@ -64,6 +64,10 @@ tb_apc             The whole engine: smoke, corners, commit_checks, commit_race,
                    errors, reset, budget, throughput (the mission points, and 64
                    PRIs under 5% output backpressure), random_soak and the case
                    runs below
+tb_apc:            Three PRIs of 80 beats back to back at PRI_CYCLES = NEED, the
+overrun_drop,      third dropped for lack of a record bank, without and with a set
+overrun_drop\_     pending at the drop, and every counter read exactly. Both also
+pending            run under Verilator with assertions on (``make test-apc-vlt``)
 =================  ===============================================================
 
 Top-level cases

@@ -639,6 +639,139 @@ package fbk_apc_tests_pkg;
     endtask
   endclass
 
+  // Three PRIs of 80 beats back to back at PRI_CYCLES = NEED, so the third finds the first one's bank
+  // still busy and is dropped. With_pending commits a second set between the second and third PRI
+  // starts, which the dropped start takes and whose channels it counts.
+  class test_overrun_drop extends apc_test;
+    localparam int PRI_BEATS = 80;
+    localparam real NOISE_RMS = 4.0;
+    localparam bit [31:0] SIGMA2_16 = 32'h4180_0000;
+
+    bit with_pending;
+
+    function new(apc_env env);
+      super.new(env);
+    endfunction
+
+    // Complex noise at NOISE_RMS and two echoes of the waveform, 40 and 20 dB above it per sample
+    function apc_pri_stim noisy_pri(apc_set s);
+      apc_pri_stim p;
+      real re[PRI_BEATS], im[PRI_BEATS];
+      real level_db[2] = '{40.0, 20.0};
+      real amp, phase, a_re, a_im;
+      int at;
+      p = new();
+      for (int t = 0; t < PRI_BEATS; t++) p.add('0, t == 0, t == PRI_BEATS - 1);
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int t = 0; t < PRI_BEATS; t++) begin
+          re[t] = NOISE_RMS / $sqrt(2.0) * gauss();
+          im[t] = NOISE_RMS / $sqrt(2.0) * gauss();
+        end
+        for (int e = 0; e < 2; e++) begin
+          at = rand_range(s.r0(), PRI_BEATS - s.n());
+          amp = NOISE_RMS * $pow(10.0, level_db[e] / 20.0) / $sqrt(real'(s.energy()) / s.n());
+          phase = 2.0 * PI * uniform01();
+          a_re = amp * $cos(phase);
+          a_im = amp * $sin(phase);
+          for (int i = 0; i < s.n(); i++) begin
+            re[at+i] += a_re * s.tap_re(i) - a_im * s.tap_im(i);
+            im[at+i] += a_re * s.tap_im(i) + a_im * s.tap_re(i);
+          end
+        end
+        for (int t = 0; t < PRI_BEATS; t++) p.set_sample(t, c, clip16(re[t]), clip16(im[t]));
+      end
+      return p;
+    endfunction
+
+    function apc_set drop_set(bit [7:0] chmask);
+      apc_set s;
+      s = make_set(8, 2, 10, 64, 0, chmask, 0, 0, SIGMA2_16);
+      s.set_field(8, compute_need(s));
+      return s;
+    endfunction
+
+    task run();
+      string names[NUM_CNT] = '{"CNT_OVERRUN", "CNT_INACT", "CNT_FRAMING", "CNT_SAT", "CNT_REFUSED",
+                                "CNT_COMMIT_REF", "CNT_RECORDS", "CNT_CLAMP", "CNT_FPSAT"};
+      int expected[NUM_CNT];
+      apc_set first, second;
+      bit [31:0] v;
+      bit err;
+      int need, work;
+
+      env.reset();
+      env.irq_enable(9'h1FF);
+      first = drop_set(8'h81);
+      info($sformatf("set %s", first.sprint()));
+      env.load(first);
+      env.read_need(need);
+      check(need == first.pri_cycles(), $sformatf("NEED %0d equals PRI_CYCLES %0d", need, first.pri_cycles()));
+
+      // Solver work of one PRI, K · n · ceil(L/32) batches, against the 81 cycles from the first
+      // TLAST to the third TUSER
+      work = first.k() * first.num_ch() * ceil_div(first.l(), 32) * t_batch(first.n());
+      check(work > PRI_BEATS + 1, $sformatf("first PRI's bank busy for at least %0d cycles after its TLAST", work));
+
+      // Shadow writes after a COMMIT reach only the next COMMIT
+      if (with_pending) begin
+        second = drop_set(8'h89);
+        make_taps(second, TAPS_PHASE);
+        info($sformatf("pending set %s", second.sprint()));
+        env.write_set(second);
+      end
+
+      repeat (3) env.send(noisy_pri(first));
+      if (with_pending) begin
+        while (env.model.pris_started < 2) env.step();
+        env.commit(err);
+        check(!err, "COMMIT between the second and third PRI starts accepted");
+        check(env.model.pris_started == 2 && env.model.pending != null,
+              "second set pending at the third PRI start");
+      end
+      env.drain();
+
+      expected = '{default: 0};
+      expected[CNT_OVERRUN] = with_pending ? second.num_ch() : first.num_ch();
+      expected[CNT_RECORDS] = 2 * first.num_ch();
+      check(env.model.records_out == expected[CNT_RECORDS] &&
+            env.model.out_ch_seen[0] == 2 && env.model.out_ch_seen[7] == 2,
+            $sformatf("%0d records out, two on channel 0 and two on channel 7", env.model.records_out));
+      check(env.model.records_dropped_overrun == expected[CNT_OVERRUN],
+            $sformatf("third PRI dropped, %0d records", env.model.records_dropped_overrun));
+      env.check_quiet();
+      for (int i = 0; i < NUM_CNT; i++) begin
+        env.rd(REG_CNT_OVERRUN + 12'(4 * i), v);
+        check(v == expected[i], $sformatf("%s reads %0d, expected %0d", names[i], v, expected[i]));
+      end
+      env.rd(REG_PRI_SEQ, v);
+      check(v == 3, $sformatf("PRI_SEQ reads %0d after three PRI starts", v));
+      env.rd(REG_IRQ_STATUS, v);
+      check(v == ((1 << IRQ_DROP_OVERRUN) | (1 << IRQ_SWAP_DONE)),
+            $sformatf("IRQ_STATUS %03h shows DROP_OVERRUN and SWAP_DONE alone", v));
+      env.rd(REG_STATUS, v);
+      check(v[1:0] == 2'b01, $sformatf("STATUS %08h shows an active set and none pending", v));
+      env.rd(REG_ACT_N + 12'h1C, v);
+      check(v == (with_pending ? second.chmask() : first.chmask()),
+            $sformatf("ACT_CHMASK %02h is that of the %s set", v, with_pending ? "second" : "first"));
+
+      // The set that the dropped start made active runs the next PRI
+      if (with_pending) begin
+        env.send(noisy_pri(second));
+        env.drain();
+        check(env.model.records_out == expected[CNT_RECORDS] + second.num_ch(),
+              $sformatf("%0d records out after a PRI of the second set", env.model.records_out));
+        env.check_quiet();
+      end
+    endtask
+  endclass
+
+  class test_overrun_drop_pending extends test_overrun_drop;
+    function new(apc_env env);
+      super.new(env);
+      with_pending = 1;
+    endfunction
+  endclass
+
   // Reset in mid-traffic and the first cycle after it
   class test_reset extends apc_test;
     function new(apc_env env);
@@ -954,6 +1087,14 @@ package fbk_apc_tests_pkg;
       end
       "reset": begin
         test_reset t = new(env);
+        return t;
+      end
+      "overrun_drop": begin
+        test_overrun_drop t = new(env);
+        return t;
+      end
+      "overrun_drop_pending": begin
+        test_overrun_drop_pending t = new(env);
         return t;
       end
       "random_soak": begin
