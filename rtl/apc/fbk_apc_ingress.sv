@@ -366,7 +366,19 @@ module fbk_apc_ingress
     `FBK_ASSERT(a_read_only_closed, ram_rd[b] |-> closed_q[b], clk_i, rst_n)
     `FBK_ASSERT(a_release_only_closed, bank_release_i[b] |-> closed_q[b], clk_i, rst_n)
     `FBK_ASSERT(a_closed_is_busy, closed_q[b] |-> busy_q[b], clk_i, rst_n)
-    `FBK_COVER(c_release_on_close, bank_release_i[b] && $rose(closed_q[b]), clk_i, rst_n)
+
+    // Under Verilator every iteration of a generate loop can share one $rose
+    // register, so each bank keeps its own previous closed flag for the cover
+`ifdef FBK_ASSERTIONS_ON
+    logic past_closed_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) past_closed_q <= 1'b0;
+      else past_closed_q <= closed_q[b];
+    end
+`endif
+
+    `FBK_COVER(c_release_on_close, bank_release_i[b] && closed_q[b] && !past_closed_q, clk_i, rst_n)
     `FBK_COVER(c_read, ram_rd[b], clk_i, rst_n)
   end
 

@@ -11,11 +11,7 @@ module fbk_apc_regs
     parameter int unsigned RST_STAGES = 1
 ) (
     input logic clk_i,
-    // The assertions sample rst_ni in their disable condition, which lint
-    // takes for synchronous use of an async reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // APB4
     input  logic [ADDR_W-1:0] paddr_i,
@@ -608,7 +604,18 @@ module fbk_apc_regs
       end
     end
 
-    `FBK_ASSERT(a_cnt_no_wrap, count >= $past(count), clk_i, rst_n)
+    // Under Verilator a $past of a signal declared in a generate loop reads the
+    // first iteration's history, so each counter keeps its own previous value
+`ifdef FBK_ASSERTIONS_ON
+    logic [CNT_W-1:0] past_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) past_count_q <= '0;
+      else past_count_q <= count;
+    end
+`endif
+
+    `FBK_ASSERT(a_cnt_no_wrap, count >= past_count_q, clk_i, rst_n)
     `FBK_COVER(c_cnt_saturated, count == CNT_MAX && cnt_inc[i] != '0, clk_i, rst_n)
   end
 

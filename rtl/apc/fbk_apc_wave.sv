@@ -10,11 +10,7 @@ module fbk_apc_wave
     parameter int unsigned RST_STAGES = 1
 ) (
     input logic clk_i,
-    // The assertions sample rst_ni in their disable condition, which lint
-    // takes for synchronous use of an async reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Shadow taps through the registers
     input  logic                 tap_we_i,
@@ -217,9 +213,28 @@ module fbk_apc_wave
       end
     end
 
+    // Under Verilator every iteration of a generate loop can share one $stable
+    // register, so each bank keeps its own previous set and taps for the checks
+`ifdef FBK_ASSERTIONS_ON
+    apc_set_t  past_set_q;
+    apc_taps_t past_taps_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        past_set_q  <= '0;
+        past_taps_q <= '0;
+      end else begin
+        past_set_q  <= bank_set_q[bank];
+        past_taps_q <= bank_taps_q[bank];
+      end
+    end
+`endif
+
     `FBK_ASSERT(a_bank_set_held,
-                !bank_accept[bank] && !bank_close[bank] |=> $stable(bank_set_q[bank]), clk_i, rst_n)
-    `FBK_ASSERT(a_bank_taps_held, !bank_accept[bank] |=> $stable(bank_taps_q[bank]), clk_i, rst_n)
+                !bank_accept[bank] && !bank_close[bank] |=> bank_set_q[bank] === past_set_q, clk_i,
+                rst_n)
+    `FBK_ASSERT(a_bank_taps_held, !bank_accept[bank] |=> bank_taps_q[bank] === past_taps_q, clk_i,
+                rst_n)
     `FBK_COVER(c_accept_close, bank_accept[bank] && bank_close[bank], clk_i, rst_n)
   end
 
