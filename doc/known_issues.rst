@@ -32,23 +32,16 @@ Targets and limits
        such records and is not scored for them. Every other accuracy case
        meets it.
    * - Synthesis timing before buffering
-     - ``make synth`` on the RTL of this tree gives a worst setup slack of
-       −7.6 ps by the synthesis tool's estimate of the layout, on a path
-       inside the waveform unit (``u_prepass.im_q`` to
-       ``u_postpass.round_im_q``), which meets in that unit's layout. Before
-       buffering and sizing 628 endpoints fail, the worst by 146.3 ps. The
-       worst paths are the limb products of the forward transform's twiddle
-       multipliers (−146.3 ps) and of the multiplier's complex product
-       (−120.7 ps), which synthesis builds as chains of 16 to 19 full
-       adders. The results vary between runs of nearly the same RTL: a run
-       before the last change to the commit check gave +50.9 ps by the
-       estimate and −176.1 ps before buffering, led by the egress noise
-       squarers, the noise accumulator and the forward statistics. Unit
-       synthesis also showed the egress path from ``m_axis_tready_i`` to the
-       FIFO count (−127.5 ps) and the scheduler's PRI start to
-       ``nxt_valid_q`` (−24.7 ps), on earlier runs of those units. Every unit
-       meets setup in its layout, so these close after buffering and sizing
-       there. The layout of the whole engine misses (Full top, below).
+     - ``make synth`` meets setup by the synthesis tool's estimate of the
+       layout (+94.1 ps), but before buffering and sizing 523 endpoints
+       fail, the worst by 179.8 ps. The worst paths are the rotation selects
+       of the inverse transform's SDF stages into their parked words
+       (−179.8 ps), the reciprocal square root's quotient into its first
+       mantissa (−157.2 ps) and the limb products of the forward transform's
+       twiddle multipliers (−152.9 ps), which synthesis builds as chains of
+       full adders. The figures vary between synthesis runs of nearly the
+       same RTL by tens of picoseconds. Every unit meets setup in its
+       layout, so these paths close after buffering and sizing there.
    * - Unit outputs through logic
      - Some unit outputs still leave through a few gates rather than
        straight from a flop, because registering them would change a
@@ -108,11 +101,12 @@ Targets and limits
 Layout
 ------
 
-Every unit was laid out on the RTL of this tree, the two transforms at full
+Every unit is laid out on the RTL as delivered, the two transforms at full
 size, with the results in the README (``make pnr-unit``). All seven meet
-every layout target at both corners, and all routed netlists are proved
-equal to the RTL. The whole engine was laid out twice and meets the
-targets in neither layout (Full top, below).
+every layout target at both corners with the clock uncertainty of the
+constraints, and all routed netlists are proved equal to the RTL. The whole
+engine has no layout with the present RTL and constraints (Full top,
+below).
 
 .. list-table::
    :header-rows: 1
@@ -120,58 +114,31 @@ targets in neither layout (Full top, below).
 
    * - Item
      - Reason
-   * - fbk_wave setup margin
-     - The first layout of ``fbk_wave`` missed setup at WC by 23.0 ps, on a
-       path from the input ``s_axi_wlast_i`` into the table port, because
-       the hold buffers that every input needs behind a clock about 550 ps
-       late took the margin the repair had left. The unit now runs with a
-       setup repair margin of 60 ps (``syn/config.mk``) and meets with
-       +22.3 ps at WC on its second attempt.
    * - Macro placement rule
-     - The first full-size layout of ``fbk_inv`` ended with 57 router
-       violations at the pin edge of one register file. The flow now moves
-       every macro so that its pin edge lies midway between two routing
-       tracks (``syn/macro_snap.tcl``), and every unit layout since routed
-       clean. The rule did not hold in the second layout of the whole
-       engine, whose router left 678 violations, nearly all on M4, at the
-       pin edges of three ``fakeregfile_128x64`` macros (two of the
-       inverse's header RAM, one of the egress FIFO) and one fold RAM of
-       the waveform unit. Why these positions fail is not understood.
+     - The RAM macros have their pins on one edge, and the flow moves every
+       macro so that its pin edge lies midway between two tracks of the
+       layer below its pins (``syn/macro_snap.tcl``). That rule alone was
+       not enough for the ``fakeregfile_128x64`` register files: the first
+       layouts of ``fbk_inv`` and ``fbk_egress`` with the present
+       constraints left 467 and 565 router violations at their pin edges,
+       where a track of the layer above crossed the pins. In those two units
+       the flow also puts the first track of the layer above as far inside
+       the pin edge as the first rule allows (``FBK_SNAP_ABOVE`` in
+       ``syn/config.mk``), and both then routed clean. The rule rests on the
+       three register files of those layouts, not on a spacing rule we have
+       found, and the other units do not use it.
    * - Full top
-     - ``fbk_top`` has been laid out whole twice (``make pnr-top``, run as
-       its synthesis, layout and report steps), and neither layout meets
-       the targets. Neither routed netlist was put through the equivalence
-       proof.
-
-       The first layout, on the RTL before the last change to the forward
-       transform, had 395,780 cells and 332 macros on a die of 1.11 mm²
-       (synthesis 231 s, layout 1,738 s on 4 cores). All 445,153 nets
-       routed with no router DRC violation. Hold, recovery and removal meet
-       at both corners and setup meets at BC, but setup misses at WC by
-       153.9 ps (total −24.9 ns). The worst path runs from the input
-       ``s_axis_tdata_i[38]`` through 48 hold buffers and three gates into
-       ``u_ingress.beat_re_mag_q[1][7]``. Every input is timed from the
-       ideal clock with a 50 ps minimum delay, while the clock reaches the
-       flops about 450 ps after the port at BC, so the hold repair at BC
-       pads every input path. It did so against the clock latency that it
-       estimated after global route, which was about 170 ps later at WC
-       than the routed tree gave, and the input paths lost that much setup
-       when the routed parasitics came in (+22.1 ps worst setup slack after
-       global route).
-
-       The second layout, on the RTL before the last change to the commit
-       check (the scheduler only), keeps a setup repair
-       margin of 200 ps (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``).
-       Synthesis took 281 s and layout 1,956 s on 6 cores. By the estimate
-       after global route, hold meets at BC (+3.0 ps) and setup misses at
-       WC only on ``s_axis_tready_o``, by 17.5 ps. That output comes from
-       the reset stage of ``fbk_ingress`` through ten buffers and
-       inverters and no logic, and the stage's clock arrives 837 ps after
-       the port, which leaves it 476 ps of the 1,313 ps output budget. The
-       router then left 678 DRC violations at the pin edges of four macros
-       (Macro placement rule, above), and the parasitic extraction of the
-       final report refused the layout (195 faults), so there is no routed
-       timing of this run.
+     - ``fbk_top`` has no layout with the present RTL and constraints
+       (``make pnr-top`` was not run again). Its two layouts on earlier RTL,
+       with the port delays counted from the ideal clock and no clock
+       uncertainty, did not meet the targets. The first routed all 445,153
+       nets with no DRC violation but missed setup at WC by 153.9 ps on an
+       input path padded by 48 hold buffers. The second left 678 router
+       violations at the pin edges of three ``fakeregfile_128x64`` macros
+       and one fold RAM, so it has no routed timing. Neither routed netlist
+       was proved. The nets between the units are timed by no layout, and
+       the clock skew between units is covered only by the setup and hold
+       uncertainty of the constraints.
    * - Layout checks
      - Only the router's own DRC is run. No KLayout DRC, no LVS and no
        antenna check beyond the router's have been run on the merged GDS.
@@ -185,12 +152,8 @@ targets in neither layout (Full top, below).
        from library flops (define ``FBK_SYNC_CELLS``) for synthesis and for
        the reference. Simulation, lint and ``make synth`` take the plain
        registers of the same wrapper. The two forms were proved equal by
-       hand for one and two stages, outside the flow. The layouts of
-       ``fbk_fwd`` and ``fbk_sched`` in the README hold the library flops.
-       The other five unit layouts were made before this change, so their
-       netlists hold the
-       plain registers, and their proofs were run again with ``make pnr-eq``
-       on the reference of this tree.
+       hand for one and two stages, outside the flow. Every unit layout in
+       the README holds the library flops.
 
 Verification gaps
 -----------------
@@ -234,6 +197,13 @@ Verification gaps
        language drops the write. A proof over code with such a write would
        not match simulation, so row 23 of the mutant table is proved by
        elaboration in the synthesis front end instead.
+   * - Lint of reset nets
+     - The check of reset nets in ``make lint`` sees registers only, so a
+       reset that gates combinational logic (as TREADY, AWREADY and the
+       FIFO's RAM enables do on purpose) is not checked. Verilator keeps the
+       first synchronous read it meets on each net, so the one waiver, on
+       the synchronizer's shift, could hide a later read of the top-level
+       reset (*Flameback-DPC verification*, Lint).
    * - Mutants
      - Of the 30 deliberate test bugs in dv/mutants/mutants.tsv, rows 21, 22,
        23 and 30 are proved equivalent to the original unit by ``make
@@ -283,8 +253,8 @@ Verification gaps
        interrupt bits of a refused or WLAST burst, are checked exactly.
    * - Gate-level simulation
      - ``make gls`` runs two tests (no_active and mf_sizes, seed 1 each) on
-       the synthesized netlist of this tree, without delays and from X only.
-       Both pass, in 13 and 33 minutes on a machine busy with other jobs.
+       the synthesized netlist, without delays and from X only. Both pass,
+       in 12 and 78 minutes on a machine busy with other jobs.
        Real mode, UMF, ZMF, resets in traffic and the file cases have not
        been run on a netlist, and no routed netlist and no SDF timing has
        been simulated.
@@ -330,30 +300,27 @@ listed there with their reason.
    * - Item
      - Reason
    * - Clock, synthesis
-     - ``make synth-unit UNIT=fbk_apc_top`` gives −202.8 ps before
-       buffering and +0.8 ps by the synthesis estimate of the layout
-       (1,191,666 cells, 666 RAM macros), and the solver alone (``make
-       synth-unit UNIT=fbk_apc_solver``) −195.9 ps and +17.5 ps. The failing
-       paths are the floating-point adders' normalize and round stages in
-       the solver lanes at F = 32: the leading-zero count and shift of a
-       36-bit sum, and the 32-bit round increment, which synthesis builds as
-       a chain. A prefix form of the increment was tried and gave no better
-       figure. The fix left is a sixth adder stage, which lengthens
-       FP_ADD_LAT and so every cycle count of the specification and the
-       budget. The multipliers, reciprocal, square root and output
-       conversion meet before buffering.
+     - ``make synth-unit UNIT=fbk_apc_top`` gives −155.8 ps before
+       buffering and +9.2 ps by the synthesis estimate of the layout
+       (1,191,843 cells, 666 RAM macros). The failing paths are the
+       floating-point adders' normalize and round stages in the solver
+       lanes at F = 32: the leading-zero count and shift of a 36-bit sum,
+       and the 32-bit round increment, which synthesis builds as a chain. A
+       prefix form of the increment was tried and gave no better figure.
+       The fix left is a sixth adder stage, which lengthens FP_ADD_LAT and
+       so every cycle count of the specification and the budget. The
+       multipliers, reciprocal, square root and output conversion meet
+       before buffering.
    * - Layout
      - No unit of the adaptive engine has been laid out, and no routed or
        synthesized netlist of it has been proved equal to the RTL or run at
        gate level.
    * - Coverage and formal
      - ``make coverage`` and ``make formal`` cover the pulse-compression
-       engine only. The top-level testbench builds under Verilator and
-       passes smoke, commit_checks, reset and corners there, but the
-       assertion ``a_cnt_no_wrap`` of ``fbk_apc_regs`` fires under
-       Verilator alone in the errors test (every register read still
-       matches the model, and the simulator never fires it). That is not
-       explained yet, and no coverage of the adaptive engine is measured.
+       engine only, so no coverage of the adaptive engine is measured. Its
+       top-level testbench also builds under Verilator, where ``make test``
+       runs overrun_drop and overrun_drop_pending with assertions on (``make
+       test-apc-vlt``). The rest of its list has not been run there.
    * - Deliberate test bugs
      - Rows 10 and 17 of ``dv/mutants/apc_mutants.tsv`` survive their tests
        and are waived as equivalent, with the reason written in the table.
@@ -390,12 +357,13 @@ listed there with their reason.
    * - Study run time
      - ``make apc-format-study`` took 8 minutes on an idle machine and 19
        minutes on a loaded one, outside CI.
-   * - Ingress of the pulse-compression engine
-     - The framing of ``fbk_ingress`` moved into the shared ``fbk_pri_framer``
-       unchanged. The unit layout and routed-netlist proof of
-       ``fbk_ingress`` in the README were made before that move and were not
-       rerun. The pulse-compression tests that exercise ingress and its
-       mutant rows were rerun and pass.
+   * - Assertions in unit reset
+     - ``fbk_apc_fir``, ``fbk_apc_solver`` and ``fbk_apc_update`` disable
+       their assertions on the top's synchronized reset rather than on their
+       own reset stage, so the assertions are live in the one cycle before
+       the unit's flops leave reset.
    * - CI time
-     - The adaptive engine's tests and deliberate test bugs add to CI, so a
-       run of ``.ci/run`` takes longer than the half-hour aim.
+     - The adaptive engine's tests and deliberate test bugs, its Verilator
+       build for ``make test-apc-vlt`` and the second Verilator lint run of
+       each top add to CI, so a run of ``.ci/run`` takes longer than the
+       half-hour aim.

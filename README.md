@@ -82,7 +82,7 @@ Every target not yet met, and every known limit, is listed in
 ```
 make lint      # Verilator -Wall and slang on both tops
 make elab      # synthesis front end on both tops: no latch, loop, undriven or multiply driven net
-make test      # float-model self-tests, unit and top-level tests of both engines
+make test      # float-model self-tests, unit and top-level tests of both engines, overrun drops under Verilator
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # deliberate test bugs of both engines, each run against its test
 make apc-format-study  # the adaptive engine's number-format study (outside CI)
@@ -105,11 +105,11 @@ sizes.
 
 ## Measured results
 
-All figures come from the targets named beside them, run on this tree with
-the simulator at 533 MHz clock cycles. The synthesis figures are the
-synthesis tool's own estimate of the layout at the slow ASAP7 corner. The
-routed figures are per unit, in the table after this one, because the whole
-engine meets in neither of its two layouts.
+Every figure in this README comes from a run of the target named beside it
+on the RTL as delivered. Simulation figures are in 533 MHz clock cycles. The
+synthesis figures are the synthesis tool's own estimate of the layout at the
+slow ASAP7 corner. The routed figures are per unit, in the table after this
+one, because the whole engine has no layout of this RTL.
 
 | Target (requirements) | Measured | Where |
 | --- | --- | --- |
@@ -130,10 +130,10 @@ engine meets in neither of its two layouts.
 | Coverage: 90% of RTL lines and of branches, every cover point hit | 94.7% of lines, 99.7% of branches, 46 of 46 cover points (c_round_up shown unreachable, out of the plan) | `make coverage` |
 | Proofs of ordering, ownership and progress | 9 of 9 jobs pass, 8 by induction and one bounded at depth 14 | `make formal` |
 | 30 deliberate test bugs | 26 caught by their tests, 4 proved equivalent, none waived | `make mutants` |
-| 533 MHz in ASAP7 | worst setup slack −7.6 ps by the synthesis estimate (a waveform unit path that meets in the unit's layout), −146.3 ps before buffering | `make synth` |
-| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included (table below); the whole engine misses setup at WC by 153.9 ps in its first layout, and its second leaves 678 router DRC violations | `make pnr`, `make pnr-top` |
-| Area and macros | 327,332 um², 339,058 cells, 332 RAM macros | `make synth` |
-| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (78,612 checks, 1,116,738 cycles, 33 min) and no_active seed 1 (5,250 checks, 126,154 cycles, 13 min), on the netlist of this tree | `make gls` |
+| 533 MHz in ASAP7 | worst setup slack +94.1 ps by the synthesis estimate, −179.8 ps before buffering | `make synth` |
+| 533 MHz in ASAP7, routed, WC and BC corners | met by all 7 units, the transforms at full size, reset recovery and removal included, with 37.5 ps setup and 10 ps hold uncertainty (table below); the whole engine has no layout | `make pnr` |
+| Area and macros | 327,736 um², 342,939 cells, 332 RAM macros | `make synth` |
+| Synthesized netlist from X: every output beat equal to the class model | passed, mf_sizes seed 1 (78,612 checks, 1,116,738 cycles, 78 min on a busy machine) and no_active seed 1 (5,250 checks, 126,154 cycles, 12 min) | `make gls` |
 | Control outputs never X or Z from the first clock edge after reset assertion | passed, no unknown control output at any of 2,485,780 clock edges of both runs | `make gls` |
 
 ### Layout of the units
@@ -143,40 +143,27 @@ which prints the table in this form): the routed layout at the slow (WC) and
 fast (BC) ASAP7 corners with a 1,876 ps clock, and the proof that the routed
 netlist equals the RTL. The target is every net routed, no router DRC
 violation, and no negative setup, hold, recovery or removal slack at either
-corner. Slack is in ps, area is that of the standard cells and of the RAM
-macros in um², and time is synthesis plus layout in seconds, on a machine
-busy with other jobs. Every unit is laid out at full size, on the RTL of this
-tree. `fbk_fwd` was laid out again after the change to its split pause,
-statistics and spectrum buffers, and `fbk_sched` after the change to its
-commit check. Their netlists hold the library-cell form of the reset
-synchronizer wrapper that the proofs use (see
-[tools/README.rst](tools/README.rst)). The other five layouts were made before
-the wrapper got that form, so their netlists hold the plain registers of the
-wrapper, and their proofs (`make pnr-eq`, the last step of `make pnr-unit`)
-were run again with the reference of this tree. `fbk_wave` met on its second
-attempt, with a larger setup repair margin.
+corner. Slack is in ps, and the port clock is the clock's arrival at the
+unit's reset flop, from which the port delays count (see
+[syn/README.rst](syn/README.rst)). Area is that of the standard cells and of
+the RAM macros in um², and time is synthesis plus layout in seconds, on a
+machine busy with other jobs. Every unit is laid out at full size, and every
+netlist holds the library-cell form of the reset synchronizer wrapper that
+the proofs use (see [tools/README.rst](tools/README.rst)).
 
-| Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbk_sched` | 396.3 / 29.6 | 892.7 / 20.6 | 1,285.5 / 43.7 | 1,312.8 / 27.7 | 10,938 | 0 | 1,653 | 11,511 of 11,511, 0 | 7 + 120 | proved, 10 s | pass | `make pnr-unit UNIT=fbk_sched` |
-| `fbk_ingress` | 31.6 / 57.1 | 441.7 / 9.6 | 936.3 / 116.8 | 1,153.4 / 54.8 | 29,726 | 32 | 3,702 + 89,376 | 38,351 of 38,351, 0 | 12 + 1,157 | proved, 25 s | pass | `make pnr-unit UNIT=fbk_ingress` |
-| `fbk_egress` | 129.3 / 50.5 | 446.6 / 7.4 | 1,263.5 / 68.9 | 1,301.2 / 41.0 | 17,681 | 2 | 2,413 + 562 | 19,611 of 19,611, 0 | 20 + 353 | proved, 48 s | pass | `make pnr-unit UNIT=fbk_egress` |
-| `fbk_wave` | 22.3 / 49.3 | 474.6 / 8.7 | 585.5 / 126.3 | 1,233.6 / 57.2 | 45,206 | 196 | 5,255 + 114,670 | 54,226 of 54,226, 0 | 38 + 1,217 | proved, 46 s | pass | `make pnr-unit UNIT=fbk_wave` |
-| `fbk_specmul` | 134.7 / 56.0 | 540.2 / 28.3 | 1,271.8 / 56.0 | 1,305.5 / 34.7 | 34,937 | 0 | 4,623 | 38,958 of 38,958, 0 | 43 + 607 | proved, 53 s | pass | `make pnr-unit UNIT=fbk_specmul` |
-| `fbk_fwd` | 95.9 / 43.2 | 749.4 / 17.5 | 924.1 / 124.9 | 1,153.1 / 54.3 | 135,774 | 47 | 19,055 + 33,421 | 148,881 of 148,881, 0 | 55 + 1,261 | proved, 475 s | pass | `make pnr-unit UNIT=fbk_fwd` |
-| `fbk_inv` | 266.5 / 63.9 | 899.8 / 17.5 | 686.8 / 216.7 | 1,198.4 / 98.3 | 138,394 | 55 | 18,300 + 46,365 | 152,661 of 152,661, 0 | 127 + 1,452 | proved, 258 s | pass | `make pnr-unit UNIT=fbk_inv` |
+| Unit | WC setup / hold | BC setup / hold | WC recovery / removal | BC recovery / removal | Port clock WC / BC | Cells | Macros | Area, cells + macros | Nets routed, DRC | Time | Equivalence | Result | Target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `fbk_sched` | 341.0 / 43.9 | 815.5 / 13.5 | 1,115.9 / 72.1 | 1,229.4 / 49.7 | 117.3 / 62.7 | 10,520 | 0 | 1,620 | 11,088 of 11,088, 0 | 9 + 162 | proved, 6 s | pass | `make pnr-unit UNIT=fbk_sched` |
+| `fbk_ingress` | 397.1 / 48.0 | 564.7 / 5.6 | 1,197.7 / 56.2 | 1,235.9 / 42.0 | 356.9 / 198.0 | 20,413 | 32 | 2,859 + 89,376 | 29,038 of 29,038, 0 | 5 + 517 | proved, 9 s | pass | `make pnr-unit UNIT=fbk_ingress` |
+| `fbk_egress` | 137.3 / 41.0 | 435.2 / 12.3 | 1,231.7 / 41.0 | 1,249.2 / 36.8 | 145.6 / 80.3 | 17,232 | 2 | 2,371 + 562 | 19,146 of 19,146, 0 | 7 + 220 | proved, 33 s | pass | `make pnr-unit UNIT=fbk_egress` |
+| `fbk_wave` | 101.6 / 17.3 | 636.1 / 6.9 | 820.4 / 56.1 | 1,239.6 / 42.7 | 466.5 / 268.1 | 31,376 | 196 | 4,063 + 114,670 | 40,391 of 40,391, 0 | 10 + 549 | proved, 34 s | pass | `make pnr-unit UNIT=fbk_wave` |
+| `fbk_specmul` | 141.9 / 42.5 | 533.8 / 20.6 | 1,224.7 / 42.5 | 1,245.9 / 37.3 | 152.1 / 82.0 | 31,144 | 0 | 4,376 | 35,143 of 35,143, 0 | 16 + 168 | proved, 30 s | pass | `make pnr-unit UNIT=fbk_specmul` |
+| `fbk_fwd` | 198.9 / 37.1 | 780.5 / 6.0 | 729.3 / 105.4 | 1,135.9 / 41.8 | 486.7 / 268.0 | 133,592 | 47 | 18,820 + 33,421 | 146,681 of 146,681, 0 | 59 + 636 | proved, 328 s | pass | `make pnr-unit UNIT=fbk_fwd` |
+| `fbk_inv` | 163.1 / 40.4 | 901.6 / 12.1 | 753.7 / 128.9 | 1,144.8 / 55.8 | 374.9 / 203.3 | 132,349 | 55 | 17,933 + 46,365 | 146,579 of 146,579, 0 | 37 + 738 | proved, 377 s | pass | `make pnr-unit UNIT=fbk_inv` |
 
-`fbk_top` as a whole was laid out twice (`make pnr-top`, synthesis, layout
-and report steps), and neither layout meets the targets. The first, on the
-RTL before the last change to the forward transform, routed all 445,153
-nets with no DRC violation and met hold, recovery and removal at both
-corners, but missed setup at WC by 153.9 ps, the worst on an input path that
-the hold repair had filled with buffers. The second, on the RTL before the
-last change to the commit check and with a setup repair margin of 200 ps, met hold and missed setup only on `s_axis_tready_o`
-(by 17.5 ps) by the estimate after global route, but the router left 678
-DRC violations at the pin edges of four macros, so it has no routed timing.
-Neither routed netlist was proved. [doc/known_issues.rst](doc/known_issues.rst)
-gives the details.
+`fbk_top` as a whole has no layout of this RTL with these constraints
+(`make pnr-top` was not run). [doc/known_issues.rst](doc/known_issues.rst)
+gives its earlier attempts.
 
 The RTL is about 10,500 lines (the generated twiddle table aside), the
 testbench, class model, unit testbenches, formal wrappers and mutant proofs
@@ -223,7 +210,7 @@ Features:
 
 ### Measured results
 
-Figures from the simulator at 533 MHz clock cycles, on this tree.
+Figures from the simulator are in 533 MHz clock cycles.
 
 | Target | Measured | Where |
 | --- | --- | --- |
@@ -237,6 +224,6 @@ Figures from the simulator at 533 MHz clock cycles, on this tree.
 | Budget: every accepted point within PRI_CYCLES, a point refused one cycle below its need | 12 points, NEED − 1 refused and NEED accepted at each, worst latency 0.9981 of NEED | `make test`, tb_apc budget |
 | Bit-exact against the class model | every output beat of every top-level run; every unit result in the unit benches | `make test` |
 | 30 deliberate test bugs | 28 caught by their tests, 2 waived as equivalent with their reasons | `make mutants` |
-| 533 MHz in ASAP7 | −202.8 ps before buffering, +0.8 ps by the synthesis estimate, the worst on the adders' normalize and round stages at F = 32 | `make synth-unit UNIT=fbk_apc_top` |
-| Size | 1,191,666 cells, 666 RAM macros | `make synth-unit UNIT=fbk_apc_top` |
+| 533 MHz in ASAP7 | −155.8 ps before buffering, +9.2 ps by the synthesis estimate, the worst on the adders' normalize and round stages at F = 32 | `make synth-unit UNIT=fbk_apc_top` |
+| Size | 1,191,843 cells, 666 RAM macros | `make synth-unit UNIT=fbk_apc_top` |
 
