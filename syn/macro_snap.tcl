@@ -29,22 +29,11 @@ proc vertical_tracks {block layer} {
   return [list [lindex $xs 0] [expr {[lindex $xs 1] - [lindex $xs 0]}]]
 }
 
-# Routing layer below a layer, or none
-proc layer_below {tech layer} {
-  set level [$layer getRoutingLevel]
+# Routing layer a number of levels above a layer (below if negative), or none
+proc layer_at {tech layer levels} {
+  set level [expr {[$layer getRoutingLevel] + $levels}]
   foreach candidate [$tech getLayers] {
-    if {[$candidate getType] eq "ROUTING" && [$candidate getRoutingLevel] == $level - 1} {
-      return $candidate
-    }
-  }
-  return ""
-}
-
-# Routing layer above a layer, or none
-proc layer_above {tech layer} {
-  set level [$layer getRoutingLevel]
-  foreach candidate [$tech getLayers] {
-    if {[$candidate getType] eq "ROUTING" && [$candidate getRoutingLevel] == $level + 1} {
+    if {[$candidate getType] eq "ROUTING" && [$candidate getRoutingLevel] == $level} {
       return $candidate
     }
   }
@@ -54,11 +43,9 @@ proc layer_above {tech layer} {
 # Distance from a pin edge into the macro to the first track of a grid
 proc inside_track {edge side origin pitch} {
   if {$side eq "left"} {
-    set inside [expr {($origin - $edge) % $pitch}]
-  } else {
-    set inside [expr {($edge - $origin) % $pitch}]
+    return [expr {($origin - $edge) % $pitch}]
   }
-  return $inside
+  return [expr {($edge - $origin) % $pitch}]
 }
 
 # With FBK_SNAP_ABOVE set, the layer above the pins is lined up as well.
@@ -109,7 +96,7 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  set below [layer_below $tech $layer]
+  set below [layer_at $tech $layer -1]
   set tracks [expr {$below eq "" ? {} : [vertical_tracks $block $below]}]
   if {$tracks eq {}} {
     puts "macro_snap: no vertical tracks below [$layer getName], [$inst getName] left in place"
@@ -131,7 +118,7 @@ foreach inst [$block getInsts] {
   }
 
   # Track of the layer above, farthest inside the edge
-  set above [layer_above $tech $layer]
+  set above [layer_at $tech $layer 1]
   set above_tracks [expr {$above eq "" ? {} : [vertical_tracks $block $above]}]
   if {$snap_above && $above_tracks ne {}} {
     lassign $above_tracks above_origin above_pitch
