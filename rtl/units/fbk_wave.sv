@@ -568,8 +568,8 @@ module fbk_wave
               wc_done_o |-> wc_result_o inside {CAUSE_NONE, CAUSE_ZERO_ENERGY, CAUSE_ABORTED}, clk_i, rst_n)
 
   // Published values hold while a slot is in use. The check is written once per slot rather than in a
-  // generate loop because Verilator keeps a single $past register per module for a $past inside such a
-  // loop, so every slot would be compared with the last slot's history.
+  // generate loop because Verilator keeps one history register for a $past inside such a loop, shared
+  // by its iterations, so every slot would be compared with the first slot's history.
 `ifdef FBK_ASSERTIONS_ON
   logic [1:0] info_in_use;
   slot_info_t [1:0] info_now;
