@@ -357,6 +357,12 @@ listed there with their reason.
    * - Study run time
      - ``make apc-format-study`` took 8 minutes on an idle machine and 19
        minutes on a loaded one, outside CI.
+   * - Ingress bench under Verilator
+     - The adaptive engine's ingress unit testbench fails about 6,000 data
+       checks under Verilator (a record word read as nonzero where zero is
+       expected), alike on the RTL before and after the last assertion
+       change. It passes in the simulator. The cause has not been looked
+       into.
    * - Assertions in unit reset
      - ``fbk_apc_fir``, ``fbk_apc_solver`` and ``fbk_apc_update`` disable
        their assertions on the top's synchronized reset rather than on their
