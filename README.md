@@ -113,7 +113,7 @@ one, because the whole engine has no layout of this RTL.
 
 | Target (requirements) | Measured | Where |
 | --- | --- | --- |
-| Accuracy: error power at least 100 dB below the strongest peak, every N_fft and U | 107.2 to 133.2 dB (strong target, −20 dBFS noise and weak inputs) | `make test`, file_case accuracy cases |
+| Accuracy: error power at least 100 dB below the strongest peak, every N_fft and U | 107.2 to 131.8 dB over the 23 accuracy cases (strong target, −20 dBFS noise and weak inputs), and 102.4 dB or more in every other scored case | `make test`, file_case |
 | Dynamic range: target 90 dB down recovered within 0.2 dB | worst 0.127 dB over 600 weak targets, N_fft 256 to 4,096 | `make test`, file_case dynamic_range cases |
 | Noise at 4 LSB rms kept within 0.05 dB | MF −0.003 dB, ZMF central bins +0.000 dB, UMF (U = 8) +0.006 dB | `make test`, file_case noise cases |
 | Tutorial's N = 500, M = 80 example: peak sidelobe within 0.1 dB of the float model | 15.243 dB at U = 1, 15.139 dB at U = 8, equal to the float model | `make test`, file_case tutorial cases |
