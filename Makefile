@@ -60,8 +60,7 @@ test-sim:
 # %Error line of its log.
 APC_VLT_DIR   := $(BUILD)/apc_vlt
 APC_VLT_TESTS := overrun_drop overrun_drop_pending
-APC_VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-                 --output-groups 0 --output-split 4000 --output-split-cfuncs 1000
+APC_VLT_FLAGS := $(filter-out --coverage-line --coverage-user,$(COV_FLAGS))
 
 .PHONY: test-apc-vlt
 
